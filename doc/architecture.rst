@@ -1,0 +1,240 @@
+===========================
+Chiffonade-RTU design
+===========================
+
+1 Design
+========
+
+The unit is a single clock domain with one step pipeline shared by every ray.
+``chf_rayq`` issues one record per cycle: a step of a ray, a replay of the
+samples still pending from a ray's last pass group, a commit copy token, or a
+finish record for a ray that ends without sampling. The record passes the box
+stage, the pass FIFO, the transform, the brick cache, the trilinear samplers,
+the fold and the cone update, and returns to ``chf_rayq`` as a write-back.
+Nothing after the pass FIFO stalls. A lane that cannot be served is marked
+pending and replayed later, so every stage after the FIFO has one fixed
+latency.
+
+The block diagram below gives the units and the main data flow.
+
+::
+
+  AXI4-Lite -> chf_regs -> chf_epoch -> parameters, slot tables, tokens
+                  ^ irq         ^ reference counts
+  AXI4 <-> chf_mem <-> chf_rayq -> chf_box -> FIFO -> chf_xform -> chf_bcache
+              ^             ^  ^                                      |
+              |             |  +--- wake-ups <------------------------+
+              |             +------ write-back <- chf_cone <- chf_fold <- chf_trilin
+              +---- results and job status <- chf_result <- finished rays
+
+2 Conventions
+=============
+
+Each unit is a directory under ``rtl/`` and takes the configuration struct
+``chf_pkg::chf_cfg_t`` as its ``CFG`` parameter. Record types between units
+are defined in ``chf_pkg``. A record travels as a valid bit and a packed
+struct. Valid bits are reset and payloads are not, so a payload is
+meaningful only while its valid bit is set.
+
+Every datapath stage declares its latency as a localparam. A unit that joins
+two operands delays the earlier one by the difference, and an elaboration
+check compares the two latencies. Side-band fields travel in the ``side_t``
+struct through ``chf_delay`` lines sized from those localparams. Every RAM
+wrapper has a read latency of ``RAM_READ_LATENCY`` (2) cycles.
+
+The N-way minimum is ``chf_min_tree``, the pipelined tree fold of the Clash
+delay-typed signal library (*Clash.Explicit.Signal.Delayed*, section
+"Delay-annotated synchronous signals"): one register per level, latency
+ceil(log2 N), and an odd operand passed straight up a level.
+
+3 Step pipeline records
+=======================
+
+3.1 Record kinds
+----------------
+
+The following table gives the record kinds (``pass_kind_e``).
+
+========== ================================================================
+Kind       Meaning
+========== ================================================================
+STEP       A new step of a ray at its current t
+REPLAY     The candidates in ``side.group_mask`` that are still pending
+TOKEN      Copy token ``side.token_index`` for epoch slot ``side.epoch``
+FINISH     A ray that ends without sampling, with ``side.finish_status``
+========== ================================================================
+
+``side.first_step`` is set while the ray has completed no step.
+``side.t`` and ``side.tmax`` are the ray's current t and its tmax.
+
+3.2 Issue and credits
+---------------------
+
+``chf_rayq`` drives ``issue_valid_o`` and ``issue_o`` for at most one record
+per cycle. Every record reserves two pass FIFO credits at issue, and
+``chf_box`` returns exactly two for it: one when its first pass is popped and
+one either when its second pass is popped or, for a record that builds only
+one pass, when the pass builder finds that out. ``credit_o`` is the number
+returned in that cycle (0 to 2). The scheduler starts with
+``CFG.pass_fifo_depth`` credits and issues only while it holds at least two.
+
+3.3 Passes
+----------
+
+For STEP the box stage computes the bound of every existing candidate and
+selects those within their margin (``group_mask``), and the box floor over the
+others. For REPLAY ``group_mask`` is the issued pending mask and the floor is
+not used. The pass builder places the candidates of ``group_mask`` in
+candidate order, four to a pass, in ceil(popcount / 4) passes with a minimum
+of one. The passes of one group are pushed together and leave the FIFO on
+consecutive cycles. ``group_first`` and ``group_last`` mark them. TOKEN and
+FINISH records build one pass with no lane.
+
+The pass FIFO takes up to two pushes and gives one pop per cycle, and pops
+whenever it is not empty.
+
+3.4 Lanes after the box stage
+-----------------------------
+
+A box lane carries the candidate number, instance, bound, margin, indirection
+offset and distance scale. ``chf_xform`` turns it into a grid lane: the
+``outside`` flag (and the bound as ``fallback``), the entry index N, the cell
+and the weights. ``chf_bcache`` gives each lane an outcome:
+
+* VALUE with ``value`` the bound for an outside lane, or the margin for an
+  entry without PRESENT.
+* SAMPLE with the eight footprint bytes (``sample[b]`` from parity bank b),
+  the parity of the footprint's base cell and the weights.
+* PENDING when the lane could not be served in this pass.
+* ERROR when the lane hit an error line.
+
+``park`` is set on a pass in which some lane joined an MSHR's waiters or the
+full-file waiters, so a wake-up will follow. ``chf_trilin`` turns SAMPLE into
+VALUE with the distance of section 6.6 of the interface specification.
+
+3.5 Fold
+--------
+
+``chf_fold`` keeps its own pending mask per ray. On the first pass of a STEP
+group the accumulator starts at the box floor and the mask at
+``group_mask``. On the first pass of a REPLAY group both are read from the
+fold RAM, which was written when the previous group ended with samples
+pending. A VALUE lane is folded only if its candidate is pending, and its
+bit is then cleared. An ERROR lane sets the ray's error flag. On the last
+pass of a group it emits one ``fold_t``: ``complete`` when the mask is empty
+or the error flag is set, and the step distance of section 6.7. TOKEN records
+end at the fold. FINISH records pass through as complete.
+
+3.6 Cone and write-back
+-----------------------
+
+``chf_cone`` keeps the aperture, previous distance and step count per ray.
+For a complete group it applies section 7 of the interface specification,
+with the step count and aperture taken as 0 and 1.0 when ``first_step`` is
+set. It answers every ``fold_t`` with one write-back.
+
+The following table gives the write-back actions.
+
+======== ==================================================================
+Action   Meaning for the slot
+======== ==================================================================
+READY    Step done, t is ``writeback.t``, pending mask cleared, ready
+REPLAY   Step not done, pending mask is ``writeback.pending``, ready
+PARK     As REPLAY, but parked until a wake-up (or ready if a wake-up
+         arrived while the group was in flight)
+DONE     The ray has finished and its result is in ``chf_result``
+======== ==================================================================
+
+For an incomplete group the action is PARK when ``park`` is set and REPLAY
+otherwise. A finish writes ``finish_o`` in the same cycle as the DONE
+write-back. A FINISH record reports exit t = ``side.t``, visibility 255 for
+EMPTY and 0 otherwise, and the step count from the cone RAM for ABORTED (0
+when ``first_step`` is set) and 0 for the others. A group with its error flag
+set finishes as MEM_ERROR with the completed step count and exit t =
+``side.t``.
+
+4 Ray slots
+===========
+
+A slot is free, ready, in flight, parked or done. The scheduler picks one
+ready slot per cycle, round-robin, in two stages. A record for a slot is
+issued only when the slot's epoch has finished its copy tokens. A ray of an
+aborted job is issued as FINISH with ABORTED. Tokens of a new epoch are
+issued ahead of any ray.
+
+Wake-ups arrive as ``wake_mask_i`` with ``wake_valid_i``. A parked slot in
+the mask becomes ready. A slot in flight records the wake-up in its wake flag,
+and a PARK write-back with the flag set (or with the slot in that cycle's
+mask) makes it ready. The flag is cleared at every write-back. A wake-up of a
+free, ready or done slot is ignored. An abort makes every parked ray of the
+job ready.
+
+5 Rays, jobs and results
+========================
+
+``chf_rayq`` fetches descriptors in ring order into one of ``CFG.jobs`` job
+slots, allocated round-robin. It then reports, in this order:
+
+* ``job_start`` when the descriptor has been read, with the status address
+  (descriptor address + 28) and the result array address,
+* ``admit`` for each admitted ray (slot, job, epoch slot, ray index), in ray
+  order,
+* ``job_admitted`` when the job admits no further ray, with the number
+  admitted and the code OK, ABORTED, DESC_ERROR or EPOCH_RETIRED,
+* ``job_abort`` if an abort reaches the job after ``job_admitted``.
+
+``chf_result`` keeps the admission record and the result of each slot and a
+done queue as deep as the number of slots. It writes each result as one
+8-byte write at result array + 8 * index. When the write is accepted it
+reports ``slot_free`` with the slot and its epoch slot, which frees the slot
+in ``chf_rayq``, clears it from every waiter mask in ``chf_bcache`` and drops
+its reference in ``chf_epoch``. A job completes in job-slot order once its
+``job_admitted`` has arrived, all its admitted rays' results are written and
+their responses have returned: the status word is written, and after its
+response ``job_complete_o`` pulses, which frees the job slot and advances
+RING_HEAD.
+
+6 Epochs and tokens
+===================
+
+A COMMIT accepted by ``chf_regs`` pulses ``commit_i``. ``chf_epoch`` takes a
+free slot (or holds the commit pending), copies the scalars of
+``staging_i`` into ``params_o`` of the slot, and pulses ``token_request_o``
+with the slot. ``chf_rayq`` then issues 16 tokens, index 0 to 15. A token
+writes record ``index`` of the staging bank into every box-lane and
+sampler-lane slot table at entry (slot, index) as it passes ``chf_box`` and
+``chf_xform``, which read the record from ``chf_epoch`` by index. At
+``chf_bcache`` it applies invalidate entry ``index`` and, for index 0, the
+indirection range of the slot's scalars, and then ``token_done_o`` reports it
+(``last`` for index 15). The last one clears STAGING_BUSY in ``chf_epoch``
+and releases the epoch's rays for issue in ``chf_rayq``. The staging bank
+cannot change while tokens are in flight, so reading it by index is safe.
+
+The slot tables are ``chf_epoch_table`` instances placed beside the lanes
+that read them, one per lane, each a single-port RAM of
+``epoch_slots * instances`` entries. A token occupies the pass slot in which
+it writes, so no lane reads a table in that cycle.
+
+A slot's reference count counts admitted rays that have not been freed and
+fetched jobs bound to it that are still admitting. ``job_ref`` and
+``job_unref`` come from ``chf_rayq`` (a job waiting for a future epoch takes
+its reference when that epoch is committed and it binds). At each commit,
+every older live slot that is not yet superseded is marked superseded and
+records how many ring entries were posted but not yet fetched (RING_TAIL
+minus the fetch pointer, modulo the ring size). ``job_fetched`` pulses count
+that number down. A superseded slot retires when that number and its
+reference count are both zero.
+
+7 Memory ports
+==============
+
+``chf_mem`` serves five read sources (descriptors, rays, lists, brick fills,
+indirection fills) and two write sources (results, job status). A read
+request gives a 32-byte aligned address, a beat count of 1 to 32 and a tag.
+Its beats return in address order, each with the tag, its beat number,
+``last`` and ``error``. A source requests a read only when it has room for
+every beat, so every source except brick fills holds ``rd_beat_ready`` high.
+Bursts are split at 4 KB and at 16 beats by ``chf_mem``. A write request is
+one 8-byte aligned address, 64 bits of data and 8 byte strobes. Responses
+return per source in request order. ``chf_mem`` sets the read and write error
+bits of ERROR_STATUS by source.

@@ -1,0 +1,682 @@
+=====================================
+Chiffonade-RTU interface specification
+=====================================
+
+1 Overview
+==========
+
+Chiffonade-RTU traces soft-shadow rays through a union of signed-distance-field
+instances. Software places jobs on a ring in memory. Each job names an array of
+ray records, an array of candidate lists and an array of results, and the scene
+epoch that its rays use. The unit reads the rays, steps each one by sphere
+tracing until it is shadowed, leaves the light's range or reaches the step
+limit, and writes one 64-bit result per ray. A job completes when all of its
+results and its status word have been written and acknowledged.
+
+Every number in this document is exact. Where a value is computed, the
+arithmetic is on integers of unlimited width unless a width is stated, and
+``floor`` is rounding toward minus infinity (an arithmetic right shift).
+A transaction-level model that follows sections 6 and 7 predicts every result
+bit for bit.
+
+2 Ports
+=======
+
+The unit has one clock, one active-low asynchronous reset and three
+interfaces. The AXI4 and AXI4-Lite channels are carried in request and
+response structs (``chf_pkg::axi_req_t``, ``axi_resp_t``, ``axil_req_t`` and
+``axil_resp_t``), which are type parameters of ``chf_top``.
+
+The following table lists the top-level ports.
+
+============== ========= =============== ==========================================
+Port           Direction Type            Description
+============== ========= =============== ==========================================
+``clk_i``      in        logic           Clock, 400 MHz target
+``rst_ni``     in        logic           Asynchronous reset, active low
+``axil_req_i`` in        ``axil_req_t``  AXI4-Lite requests (AW, W, B ready, AR, R ready)
+``axil_resp_o`` out      ``axil_resp_t`` AXI4-Lite responses
+``axi_req_o``  out       ``axi_req_t``   AXI4 master requests
+``axi_resp_i`` in        ``axi_resp_t``  AXI4 master responses
+``irq_o``      out       logic           Interrupt, level, high while any enabled
+                                         IRQ_STATUS bit is set
+============== ========= =============== ==========================================
+
+The reset is synchronized on deassertion inside the unit. After reset every
+register holds its reset value, no epoch is committed, every ray slot is free
+and the AXI outputs are idle.
+
+2.1 AXI4 master
+---------------
+
+The master has a 32-bit byte address, 256-bit data and 5-bit IDs. It follows
+these rules, which a testbench may check.
+
+* Every burst is INCR with AxSIZE = 5 (32 bytes), 32-byte aligned, of 1 to 16
+  beats, and never crosses a 4 KB boundary.
+* At most 32 reads are outstanding. Each outstanding read uses a distinct ARID,
+  so read data may return in any order across IDs. Beats of one burst return
+  in order, as AXI requires.
+* Writes are single beats (AWLEN = 0). A result write has WSTRB covering
+  exactly its 8 bytes and a status write exactly its 4 bytes. All writes use
+  AWID 0 and their responses return in order.
+* A response of SLVERR or DECERR is an error (section 8). EXOKAY is treated as
+  OKAY.
+* The master accepts R and B whenever it has a request outstanding, except that
+  R may be held low while the brick fill buffer is full. It never holds R or B
+  low indefinitely.
+* AWVALID, WVALID and ARVALID, once asserted, stay asserted with stable
+  payload until accepted. AW and W may be presented in either order.
+
+2.2 AXI4-Lite slave
+-------------------
+
+The slave has a 32-bit address, of which bits 11:2 select a register, and
+32-bit data. It accepts one read and one write at a time. A write takes effect
+when both AW and W have been accepted. WSTRB is ignored (every write is a full
+word). Unmapped addresses, writes to read-only registers and refused writes
+(section 3.4) answer SLVERR and change nothing. Reads of write-only registers
+return 0 with OKAY.
+
+3 Registers
+===========
+
+3.1 Register map
+----------------
+
+The following table gives every register. Offsets are bytes from the base of
+the slave. Access RW is read-write, RO read-only, WO write-only and RW1C
+read with write-one-to-clear.
+
+======== ================= ====== ======== =============================================
+Offset   Name              Access Reset    Content
+======== ================= ====== ======== =============================================
+0x000    ID                RO     0x43484631 Identification ("CHF1")
+0x004    CONFIG            RO     build    [8:0] rays, [12:9] sampler lanes, [16:13] cache ways,
+                                           [21:17] MSHRs, [24:22] epoch slots,
+                                           [25] smooth blending, [26] statistics
+0x008    CONTROL           RW     0        [0] ENABLE, fetch jobs from the ring
+0x00C    STATUS            RO     0x1      [0] IDLE, [1] STAGING_BUSY, [2] COMMIT_PENDING
+0x010    RING_BASE         RW     0        Job ring byte address, bits 4:0 ignored
+0x014    RING_SIZE         RW     0        [4:0] log2 of ring entries, 0 to 16
+0x018    RING_TAIL         RW     0        [15:0] index of the next free ring entry
+0x01C    RING_HEAD         RO     0        [15:0] index of the oldest job not completed
+0x020    ATLAS_BASE        RW     0        Brick atlas byte address, bits 8:0 ignored
+0x024    COMMIT            WO     \-       Write any value to commit the staging bank
+0x028    EPOCH_CURRENT     RO     0        [7:0] sequence number of the newest committed epoch
+0x02C    EPOCH_RETIRED     RO     0        [7:0] sequence number of the last retired epoch,
+                                           [8] VALID, set at the first retirement
+0x030    ABORT             WO     \-       [15:0] ring index of the job to abort
+0x034    ERROR_STATUS      RW1C   0        Sticky error bits, table in section 8
+0x038    IRQ_STATUS        RW1C   0        [0] JOB_DONE, [1] EPOCH_RETIRED, [2] ERROR
+0x03C    IRQ_ENABLE        RW     0        Enables for IRQ_STATUS bits 2:0
+0x040    K                 RW     0        [15:0] penumbra factor k, u8.8
+0x044    EPSILON           RW     0        [15:0] epsilon, u0.16
+0x048    STEP_LIMIT        RW     0        [15:0] step limit
+0x04C    STEP_SCALE        RW     0        [15:0] step scale, u1.15
+0x050    BLEND_RADIUS      RW     0        Smooth-blend radius r, u15.16 (0 disables)
+0x054    BLEND_FACTOR      RW     0        Smooth-blend factor q = 1/(4r), u15.16
+0x058    IND_BASE          RW     0        Indirection table byte address, bit 0 ignored
+0x05C    INST_COUNT        RW     0        [4:0] number of instances, 0 to 16
+0x060    IND_INVAL_BASE    RW     0        First byte address of the indirection range to
+                                           invalidate, bits 4:0 ignored
+0x064    IND_INVAL_LINES   RW     0        [15:0] number of 32-byte lines in that range
+0x080    INVAL[0..15]      RW     0        [14:0] atlas slot, [31] VALID
+0x100    STAT[0..13]       RO     0        Statistics counters, table in section 3.5
+0x13C    STAT_CLEAR        WO     \-       Write any value to clear every counter
+0x400    INSTANCE[0..15]   RW     0        Instance records, 16 words each (section 5.6)
+======== ================= ====== ======== =============================================
+
+The staging bank is the group of registers from K to INSTANCE, apart from the
+statistics. Its content becomes an epoch at COMMIT.
+
+3.2 Job ring
+------------
+
+The ring holds 2^RING_SIZE descriptors of 32 bytes at RING_BASE. Software
+writes descriptors at RING_TAIL and then advances RING_TAIL modulo the ring
+size. While CONTROL.ENABLE is set the unit fetches descriptors in ring order
+from its own fetch pointer, which starts at 0 after reset, up to RING_TAIL.
+Jobs complete in ring order, and RING_HEAD advances by one, modulo the ring
+size, as each job completes. The ring is empty when RING_HEAD equals
+RING_TAIL and no job is in flight. Software must not let the ring fill
+completely, so at most 2^RING_SIZE - 1 jobs are posted and not completed.
+RING_BASE and RING_SIZE may be changed only while STATUS.IDLE is set and
+RING_HEAD equals RING_TAIL. Up to four jobs are fetched ahead of completion.
+
+Clearing CONTROL.ENABLE stops further descriptor fetches. Jobs already fetched
+run to completion.
+
+3.3 Epochs and commit
+---------------------
+
+An epoch is the content of the staging bank at a COMMIT: the scalars K to
+IND_INVAL_LINES, the INST_COUNT instance records and the invalidate list.
+The unit holds up to four epochs (two in the formal build) in slots.
+
+A COMMIT write takes a free slot at once if there is one. The epoch gets the
+sequence number EPOCH_CURRENT + 1 modulo 256, and EPOCH_CURRENT is updated in
+the cycle the write is accepted. If every slot is live, the commit is held
+pending, STATUS.COMMIT_PENDING is set, and it takes the first slot that
+retires. EPOCH_CURRENT changes when a pending commit takes its slot.
+
+From the COMMIT write until the epoch's copy into the lane tables and its
+invalidations have finished, STATUS.STAGING_BUSY is set. While it is set, a
+write to any staging register or to COMMIT is refused with SLVERR, sets
+ERROR_STATUS bit 9, and changes nothing. Reads are always allowed. A write
+that is accepted in the cycle before STAGING_BUSY is set belongs to the
+epoch that the COMMIT captures only if it was accepted before the COMMIT
+write (the slave accepts writes one at a time, so the order is the order of
+acceptance).
+
+A job names an epoch by its sequence number. When the job is fetched, its
+epoch is looked up among the live slots.
+
+* If a live slot has that number, the job is bound to it.
+* Otherwise, if (seq - EPOCH_CURRENT) modulo 256 lies in 1 to 127, the epoch is
+  in the future. The job waits, admitting no ray, until that epoch is
+  committed, and it then binds to it. Jobs behind it in the ring also wait.
+* Otherwise the epoch is retired. The job fails with status EPOCH_RETIRED,
+  admits no ray, and sets ERROR_STATUS bit 8.
+
+After reset EPOCH_CURRENT is 0 and no slot is live, so the first COMMIT
+creates epoch 1 and a job naming epoch 0 fails.
+
+Every ray of a bound job uses that epoch's parameters, instance records and
+indirection table from admission to result, whatever commits happen meanwhile.
+
+An epoch retires when all of these hold: a later epoch has been committed,
+every job posted before that later COMMIT (every ring entry below RING_TAIL
+at the time of the COMMIT) has been fetched, no fetched job bound to it is
+still admitting rays, and every ray admitted under it has had its result
+accepted by the memory. At retirement EPOCH_RETIRED is updated and
+IRQ_STATUS.EPOCH_RETIRED is set. From then on the unit issues no further read
+of that epoch's indirection table or of a brick through it, apart from brick
+and indirection fills already in flight. Retirements are reported in the
+order they happen, and if two slots retire in one cycle the older epoch is
+reported first, one cycle apart.
+
+Software may rewrite a brick slot of the atlas once every epoch that can
+reach it has retired, and must then name the slot in the invalidate list of
+the next epoch that can reach it. The invalidate list (up to 16 atlas slots)
+and the indirection range (IND_INVAL_BASE, IND_INVAL_LINES lines) of an epoch
+are applied to the brick cache before any ray of that epoch is issued. An
+invalidation removes the cached copy and also discards a fill of that slot or
+line that is in flight, so a later ray reads the new content from memory.
+
+3.4 Abort
+---------
+
+A write to ABORT names a ring index. If the job at that index is in flight,
+its remaining rays are not admitted, every parked ray is woken, and each of
+its admitted rays finishes at its next pass through the pipeline with status
+ABORTED. If the job has not yet been fetched, the abort is remembered (one
+entry, a later ABORT replaces it) and the job fails at fetch with status
+ABORTED, admitting no ray. An ABORT naming a completed job has no effect.
+The job completes with status ABORTED when the results of its admitted rays
+have been written. Which rays finish normally and which are aborted is
+decided by timing, so the order is free, but every admitted ray has exactly
+one result. ABORT is never refused, also while STAGING_BUSY is set.
+
+3.5 Statistics
+--------------
+
+The statistics counters exist in the full build. In the stripped build they
+read as 0. Each is a 32-bit counter that wraps, cleared by reset and by a
+write to STAT_CLEAR.
+
+The following table gives the counters.
+
+====== ============= ======================================================
+Offset Name          Counts
+====== ============= ======================================================
+0x100  CYCLES        Cycles in which STATUS.IDLE is clear
+0x104  STEPS         Completed ray steps (cone updates)
+0x108  PASSES        Passes pushed into the pass FIFO, tokens included
+0x10C  TWO_PASS      Steps whose selection needed two passes
+0x110  REPLAYS       Replay pass groups issued
+0x114  TOKENS        Copy tokens issued
+0x118  LOOKUPS       Sampler lanes that looked up a brick
+0x11C  HITS          Lookups served from the cache
+0x120  MISSES        Lookups that missed (primary or merged, brick or indirection)
+0x124  CONFLICTS     Lookups replayed for a bank conflict, a second primary miss,
+                     a full MSHR file or a fill write
+0x128  RAYS          Results written
+0x12C  FILLS         Brick and indirection fills completed
+0x130  ADMITS        Rays admitted
+0x134  COMMIT_WAIT   Cycles from the most recent commit taking its epoch slot
+                     to the admission of the first ray under that epoch. It
+                     counts while no such ray has been admitted and holds
+                     its value afterwards
+====== ============= ======================================================
+
+Passes per step is PASSES / STEPS and the sample hit rate is HITS / LOOKUPS.
+
+3.6 Interrupt
+-------------
+
+IRQ_STATUS.JOB_DONE is set when a job completes, EPOCH_RETIRED when an epoch
+retires and ERROR when any ERROR_STATUS bit is newly set. ``irq_o`` is high
+while (IRQ_STATUS & IRQ_ENABLE) is not zero. A write of one clears an
+IRQ_STATUS bit, and an event in the same cycle as the clear sets it again.
+
+4 Memory formats
+================
+
+All structures are little-endian. Word n is bytes 4n to 4n+3.
+
+4.1 Job descriptor
+------------------
+
+A descriptor is 32 bytes on the ring, at RING_BASE + 32 * index.
+
+==== ========================================================================
+Word Content
+==== ========================================================================
+0    Ray array byte address, 32-byte aligned
+1    Candidate list array byte address, 32-byte aligned
+2    Result array byte address, 8-byte aligned
+3    Ray count (0 is allowed)
+4    [7:0] epoch sequence number, [31:16] job tag (not used by the unit)
+5, 6 Reserved
+7    Status word, written by the unit at completion
+==== ========================================================================
+
+The unit writes the status word once, as a 4-byte write, after every result
+write of the job has been acknowledged. Bit 31 is DONE (always 1) and bits
+7:0 hold the job status code. Bits 30:8 are 0.
+
+The following table gives the job status codes. When several apply, the
+highest in the table wins.
+
+==== ============== =========================================================
+Code Name           Meaning
+==== ============== =========================================================
+4    WRITE_ERROR    A result write of the job answered an error
+3    EPOCH_RETIRED  The job named a retired epoch, no ray was admitted
+2    DESC_ERROR     The descriptor read answered an error, no ray was admitted
+1    ABORTED        The job was aborted
+0    OK             Every ray ran to its own end
+==== ============== =========================================================
+
+If the status write itself answers an error, ERROR_STATUS bit 6 is set and
+the job still completes.
+
+4.2 Ray record
+--------------
+
+Ray i of a job is 32 bytes at ray array + 32 * i.
+
+==== ========================================================================
+Word Content
+==== ========================================================================
+0-2  Origin x, y, z, s15.16
+3    [15:0] direction x, [31:16] direction y, s1.14
+4    [15:0] direction z, s1.14, [31:16] reserved
+5    tmin, u15.16
+6    tmax, u15.16
+7    Ray ID (not used by the unit)
+==== ========================================================================
+
+The direction should have unit length. The unit does not normalize it.
+
+4.3 Candidate list
+------------------
+
+The list of ray i is 32 bytes at list array + 32 * i. Byte 0 is the
+candidate count and bytes 1 to 8 are the instance indices of candidates 0 to
+7. Other bytes are ignored. A count above 8 or an index (among the first
+count bytes) at or above the epoch's INST_COUNT makes the ray finish at
+admission with status BAD_LIST.
+
+4.4 Result
+----------
+
+The result of ray i is 8 bytes at result array + 8 * i.
+
+===== =====================================================================
+Bytes Content
+===== =====================================================================
+0     Visibility, 0 (full shadow) to 255 (fully lit)
+1     Ray status code
+2-3   Completed step count
+4-7   Exit t, u15.16
+===== =====================================================================
+
+The following table gives the ray status codes and the other fields for
+each.
+
+==== ========== ============================ ================== =================
+Code Name       Reason                       Visibility         Exit t
+==== ========== ============================ ================== =================
+0    LIT        t passed tmax                from the aperture  tmax
+1    SHADOW     d < epsilon * t              0                  t of that step
+2    STEP_LIMIT step count reached the limit from the aperture  t after the step
+3    EMPTY      tmin >= tmax                 255                tmin
+4    BAD_LIST   bad candidate list           0                  tmin
+5    MEM_ERROR  read error on its ray, list, 0                  t when it stopped
+                or a brick or indirection               (0 if the ray
+                line that it used                       record failed)
+6    ABORTED    its job was aborted          0                  t when it stopped
+==== ========== ============================ ================== =================
+
+EMPTY, BAD_LIST and a ray or list read error finish the ray with a step
+count of 0. Other statuses report the steps completed.
+
+4.5 Indirection table
+---------------------
+
+The indirection table of an epoch is an array of 16-bit entries at
+IND_BASE. Bit 15 is PRESENT and bits 14:0 are the atlas slot of the brick.
+An entry is read with its whole 32-byte line (16 entries).
+
+4.6 Instance record
+-------------------
+
+Instance n occupies the 16 words at 0x400 + 64 * n of the register space.
+
+==== ========================================================================
+Word Content
+==== ========================================================================
+0-2  World box minimum x, y, z, s15.16
+3-5  World box maximum x, y, z, s15.16
+6    Brick margin, u15.16
+7    [15:0] indirection offset in entries, [31:16] distance scale, u4.12
+8    [15:0] m00, [31:16] m01 (transform coefficients, s5.10)
+9    [15:0] m02, [31:16] m10
+10   [15:0] m11, [31:16] m12
+11   [15:0] m20, [31:16] m21
+12   [15:0] m22, [18:16] log2 grid x, [21:19] log2 grid y, [24:22] log2 grid z
+13-15 Translation x, y, z, s15.16
+==== ========================================================================
+
+The grid of an instance is 2^Lx by 2^Ly by 2^Lz bricks, L from 0 to 7, and
+one grid unit is one brick. The box must contain the instance's geometry, and
+the margin must not exceed the distance that a sample of the instance can
+represent, so that a candidate beyond its margin may be bounded by its box
+alone.
+
+4.7 Brick
+---------
+
+A brick is 8 x 8 x 8 signed 8-bit distance samples over 7 x 7 x 7 cells,
+512 bytes at ATLAS_BASE + 512 * slot, stored in bank order. Sample (x, y, z),
+each 0 to 7, belongs to parity bank b = (x & 1) + 2 * (y & 1) + 4 * (z & 1)
+and, within it, to row r = 2 * (z >> 1) + ((y >> 1) >> 1) and position
+i = 4 * ((y >> 1) & 1) + (x >> 1). Beat n (bytes 32n to 32n + 31) holds
+rows r = n & 7 of banks 4 * (n >> 3) to 4 * (n >> 3) + 3, and byte
+8 * j + i of the beat is position i of row r of bank 4 * (n >> 3) + j. So
+sample (x, y, z) is at byte offset
+
+  32 * (8 * (z & 1) + r) + 8 * ((x & 1) + 2 * (y & 1)) + i.
+
+5 Ray processing
+================
+
+5.1 Admission
+-------------
+
+The rays of a job are admitted in index order, and jobs in ring order, into
+free ray slots (256 in the full build). A ray is admitted under its job's
+epoch. At admission the list is checked (section 4.3) and tmin is compared
+with tmax. A ray that fails either check, or whose ray record or list read
+answered an error, finishes without a step, with the status of section 4.4.
+
+5.2 Steps
+---------
+
+Each step of a ray computes the distance d to the scene at the ray's current
+t by the rules of section 6, and then updates the ray by section 7. The first
+step uses t = tmin. Steps of one ray are strictly sequential. Steps of
+different rays are interleaved in an order that is free, and results are
+written in the order in which rays finish, which is free.
+
+5.3 Exactly-once rules
+----------------------
+
+The following rules hold under every timing.
+
+* Every admitted ray yields exactly one result, written once.
+* Every read that a ray causes uses its admission epoch.
+* No epoch retires while a ray admitted under it has no accepted result.
+* A ray's t never decreases and its aperture never increases.
+* In each step every candidate is counted exactly once, either as its box
+  bound or as its sample.
+* Results of a job are all acknowledged before its status word is written,
+  and its completion (RING_HEAD and JOB_DONE) follows the status write's
+  response.
+
+6 Distance numerics
+===================
+
+6.1 Formats
+-----------
+
+The following table gives the fixed-point formats. A raw value is the stored
+integer. sA.B is signed two's complement with B fraction bits, uA.B unsigned.
+
+============= ======== =====================================================
+Quantity      Format   Raw value of x
+============= ======== =====================================================
+Position, d   s15.16   x * 2^16, 32 bits
+t, tmin, tmax u15.16   x * 2^16, 32 bits
+Direction     s1.14    x * 2^14, 16 bits
+Coefficient   s5.10    x * 2^10, 16 bits
+Dist scale    u4.12    x * 2^12, 16 bits
+k             u8.8     x * 2^8, 16 bits
+epsilon       u0.16    x * 2^16, 16 bits
+Step scale    u1.15    x * 2^15, 16 bits
+Aperture      u1.16    x * 2^16, 0 to 65536
+============= ======== =====================================================
+
+Below, capital letters are raw values and FIX_MAX = 2^31 - 1.
+
+6.2 Position
+------------
+
+For each axis a, P_a = O_a + floor(T * DIR_a / 2^14), kept as a 32-bit two's
+complement value (it wraps). Scenes keep positions within the s15.16 range.
+
+6.3 Box bound and selection
+---------------------------
+
+For candidate c with instance n (box MIN, MAX, margin MARGIN), for each axis
+
+  E_a = max(MIN_a - P_a, P_a - MAX_a, 0)
+
+computed exactly (33 bits). Then
+
+  B = min(FIX_MAX, max(E_x, E_y, E_z, floor(9 * (E_x + E_y + E_z) / 16)))
+
+is a lower bound of the Euclidean distance from the position to the box,
+because 9/16 is less than 1/sqrt(3). Candidate c is selected when B <= MARGIN.
+Candidates at or above the list's count do not exist. The box floor F is the
+minimum of B over the existing candidates that are not selected, or FIX_MAX
+if there are none.
+
+6.4 Grid transform
+------------------
+
+For a selected candidate, the grid coordinate on axis a is
+
+  G_a = floor((M_a0 * P_x + M_a1 * P_y + M_a2 * P_z) / 2^10) + TR_a
+
+exactly (41 bits), where M are the raw coefficients and TR the raw
+translation. G is s.16 in grid units. The candidate is outside its grid if,
+on any axis, G_a < 0 or G_a >= 2^(16 + L_a). An outside candidate's value is
+its box bound B.
+
+Otherwise the brick index is I_a = G_a >> 16, the fraction is
+F_a = G_a & 0xFFFF, and with S_a = 7 * F_a the in-brick cell is
+C_a = S_a >> 16 (0 to 6) and the weight is W_a = (S_a >> 8) & 0xFF.
+
+6.5 Indirection
+---------------
+
+The brick's entry index is
+
+  N = ind_offset + I_x + (I_y << L_x) + (I_z << (L_x + L_y))
+
+and the entry is the 16-bit word at IND_BASE + 2 * N of the ray's epoch. If
+PRESENT is clear, the candidate's value is its MARGIN. Otherwise the brick is
+atlas slot entry[14:0].
+
+6.6 Trilinear sample
+--------------------
+
+Let s(a, b, c), with a, b and c each 0 or 1, be the sample at brick position
+(C_x + a, C_y + b, C_z + c), a signed 8-bit value. With U_a = 256 - W_a,
+
+  X(b, c) = s(0, b, c) * U_x + s(1, b, c) * W_x
+  Y(c)    = X(0, c) * U_y + X(1, c) * W_y
+  V       = floor((Y(0) * U_z + Y(1) * W_z) / 2^8)
+
+all exact. V is the interpolated sample with 16 fraction bits. The
+candidate's value is the distance
+
+  D = floor(V * DSCALE / 2^12)
+
+where DSCALE is the instance's distance scale. A brick line whose fill
+answered an error gives no value. The ray finishes with status MEM_ERROR at
+the end of the pass group that sampled it.
+
+6.7 Step distance
+-----------------
+
+The values of the step are the value of every selected candidate and the box
+floor F. Without smooth blending (stripped build, or BLEND_RADIUS = 0) the
+step distance is their minimum, d = m1.
+
+With smooth blending, let m1 <= m2 be the two smallest values of that
+multiset (m2 = FIX_MAX if there is only one). With R = BLEND_RADIUS and
+Q = BLEND_FACTOR,
+
+  Z = max(R - (m2 - m1), 0)
+  D = m1 - floor(Z * Z * Q / 2^32)
+
+exactly. The blend is order-independent, so the order in which candidates
+are sampled never changes the result. R must be below 2^20.
+
+7 Cone step
+===========
+
+7.1 Inputs
+----------
+
+A step has the ray's raw T, TMAX, its completed step count n, its aperture A
+(65536 at admission), the previous step's distance DP, and the step
+distance D. The epoch gives K, E (epsilon), LIMIT and S (step scale).
+
+7.2 Order of checks
+-------------------
+
+The step is computed in this order.
+
+1. If D < floor(E * T / 2^16), the ray finishes with status SHADOW and
+   visibility 0. The step count becomes n + 1 and the exit t is T. A ray
+   that starts inside geometry has D < 0 at its first step and finishes
+   here.
+2. Otherwise y and h are computed (section 7.3) and the aperture is updated
+   (section 7.4).
+3. The step count becomes n + 1 and T' = T + floor(S * D / 2^15), computed
+   in 34 bits.
+4. If T' > TMAX, the ray finishes with status LIT, exit t TMAX.
+5. Otherwise, if n + 1 >= LIMIT, the ray finishes with status STEP_LIMIT,
+   exit t T' (which is at most TMAX, so it fits 32 bits).
+6. Otherwise T becomes T' and the ray takes another step.
+
+LIMIT = 0 behaves as LIMIT = 1.
+
+7.3 y and h
+-----------
+
+At the first step (n = 0), and whenever D >= 2 * DP, Y = 0 and H = D.
+Otherwise
+
+  Y = floor(D * D / (2 * DP))
+  H = floor(sqrt(D * D - Y * Y))
+
+where sqrt is the exact real square root. Then 0 <= Y < D, so H is real and
+positive. The unit computes both with reciprocal and square-root pipelines
+that return these exact floors.
+
+7.4 Aperture
+------------
+
+If T - Y > 0,
+
+  A = min(A, 65536, floor(K * H * 2^8 / (T - Y)))
+
+otherwise (a grazing step with t - y <= 0) A is unchanged. DP becomes D.
+
+7.5 Visibility
+--------------
+
+For LIT and STEP_LIMIT the visibility is floor((A * 255 + 2^15) / 2^16),
+0 to 255.
+
+8 Errors
+========
+
+The following table gives every error and its effect. Each sets its sticky
+bit in ERROR_STATUS, which sets IRQ_STATUS.ERROR.
+
+=== ============== ============================================================
+Bit Name           Cause and effect
+=== ============== ============================================================
+0   DESC_READ      Descriptor read answered an error. The job fails with
+                   DESC_ERROR and no ray admitted
+1   RAY_READ       Ray record read answered an error. That ray finishes with
+                   MEM_ERROR at admission
+2   LIST_READ      Candidate list read answered an error. That ray finishes
+                   with MEM_ERROR at admission
+3   BRICK_READ     Brick fill answered an error on any beat. The line is kept
+                   as an error line, and every ray whose step samples it
+                   finishes with MEM_ERROR at the end of that step. The line
+                   stays until it is evicted or invalidated
+4   IND_READ       Indirection fill answered an error. Handled as bit 3 for
+                   every ray that needs an entry of that line
+5   RESULT_WRITE   A result write answered an error. The job completes with
+                   WRITE_ERROR
+6   STATUS_WRITE   A status write answered an error. The job still completes
+7   BAD_LIST       A ray finished with BAD_LIST
+8   EPOCH_RETIRED  A job named a retired epoch
+9   REG_REFUSED    A register write was refused with SLVERR
+=== ============== ============================================================
+
+Only rays that use failed data fail. A ray that waited on a line and left
+before the fill failed is unaffected, and so is the ray that next uses its
+slot.
+
+9 Ordering where requests meet
+==============================
+
+The following table gives the outcome wherever two requests can meet on one
+address or resource. "Free" means that the order is decided by timing and a
+testbench must accept either.
+
+=============================================== =================================================
+Meeting                                         Outcome
+=============================================== =================================================
+Two lanes of one pass on one brick              Both are served. Same row of a sub-bank is one
+                                                read
+Two lanes on different rows of one sub-bank     The higher-numbered lane replays. Results are
+                                                unchanged
+Two lanes missing on two bricks in one cycle    One MSHR is allocated, the other lane replays
+Lookup in the cycle an MSHR frees               The lookup sees the line valid (a hit), or, if
+                                                it merged, the ray is woken in the same cycle
+Wake-up in the cycle a ray's pass group returns The ray becomes ready, never parked for ever
+Wake-up for a slot that was freed               Ignored; the next ray in the slot is unaffected
+Invalidate against a fill in flight             The fill is discarded and its waiters replay;
+                                                they read memory again
+Fill of a line whose rays all left              The line is installed normally
+Commit while every slot is live, also during    Held pending until a slot retires
+an abort
+Staging write or COMMIT while STAGING_BUSY      SLVERR, nothing written
+ABORT in the cycle a ray of that job finishes   Free: the ray finishes normally or ABORTED,
+                                                exactly one result
+Result writes against a job's status write      The status write follows every result write
+                                                response of its job
+Result writes of different jobs                 Free order; each job's status after its own
+Two retirements in one cycle                    Reported one cycle apart, older first
+=============================================== =================================================

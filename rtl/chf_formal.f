@@ -1,0 +1,3 @@
++define+CHF_BUILD_FORMAL
+-f rtl/chf_core.f
+-f rtl/macros.f
