@@ -1,0 +1,2 @@
+dv/unit/delay/delay_checker.sv
+dv/unit/delay/tb_delay.sv

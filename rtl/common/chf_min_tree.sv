@@ -1,0 +1,130 @@
+// ============================================================================
+// chf_min_tree.sv : pipelined minimum tree, one register per level
+// ============================================================================
+
+module chf_min_tree #(
+    parameter int unsigned N     = 8,
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    valid_i,
+    input  logic signed [WIDTH-1:0] values_i[N],
+    output logic                    valid_o,
+    output logic signed [WIDTH-1:0] min_o
+);
+
+  // ==========================================================================
+  // Tree shape
+  // ==========================================================================
+
+  // Level l holds ceil(N / 2^l) operands. An odd level passes its first operand
+  // straight up and pairs the rest, as delayedFold does in the Clash library
+  // (Clash.Explicit.Signal.Delayed).
+  function automatic int unsigned level_size(int unsigned level);
+    return (N + (1 << level) - 1) >> level;
+  endfunction
+
+  function automatic int unsigned level_count();
+    int unsigned levels;
+    levels = 0;
+    while (level_size(levels) > 1) levels++;
+    return levels;
+  endfunction
+
+  function automatic int unsigned level_offset(int unsigned level);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned l = 0; l < level; l++) offset += level_size(l);
+    return offset;
+  endfunction
+
+  localparam int unsigned LATENCY = level_count();
+  localparam int unsigned NODES = level_offset(LATENCY + 1);
+
+  if (LATENCY != chf_pkg::tree_latency(N)) begin : g_latency_check
+    $error("chf_min_tree latency %0d differs from tree_latency(%0d)", LATENCY, N);
+  end
+
+  if (N < 1) begin : g_size_check
+    $error("chf_min_tree needs at least one input");
+  end
+
+  // ==========================================================================
+  // Levels
+  // ==========================================================================
+
+  logic signed [WIDTH-1:0] node   [    NODES];
+  logic                    valid_q[LATENCY+1];
+
+  for (genvar i = 0; i < N; i++) begin : g_leaf
+    assign node[i] = values_i[i];
+  end
+
+  assign valid_q[0] = valid_i;
+
+  for (genvar l = 0; l < LATENCY; l++) begin : g_level
+    localparam int unsigned IN_BASE = level_offset(l);
+    localparam int unsigned OUT_BASE = level_offset(l + 1);
+    localparam int unsigned ODD = level_size(l) & 1;
+    localparam int unsigned PAIRS = level_size(l) >> 1;
+
+    if (ODD != 0) begin : g_pass
+      always_ff @(posedge clk_i) begin
+        node[OUT_BASE] <= node[IN_BASE];
+      end
+    end
+
+    for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+      localparam int unsigned A = IN_BASE + ODD + 2 * p;
+
+      always_ff @(posedge clk_i) begin
+        node[OUT_BASE+ODD+p] <= (node[A] <= node[A+1]) ? node[A] : node[A+1];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[l+1] <= 1'b0;
+      end else begin
+        valid_q[l+1] <= valid_q[l];
+      end
+    end
+  end
+
+  assign valid_o = valid_q[LATENCY];
+  assign min_o   = node[NODES-1];
+
+  if (LATENCY == 0) begin : g_wire
+    logic unused_clock;
+    assign unused_clock = clk_i ^ rst_ni;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  if (LATENCY > 0) begin : g_checks
+    a_valid_follows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##LATENCY valid_o)
+    else $error("chf_min_tree lost a valid");
+
+    a_no_extra_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> ##LATENCY !valid_o)
+    else $error("chf_min_tree produced an extra valid");
+
+    for (genvar i = 0; i < N; i++) begin : g_bound
+      logic signed [WIDTH-1:0] value;
+      assign value = values_i[i];
+
+      a_min_bound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##LATENCY min_o <= $past(
+          value, LATENCY
+      ))
+      else $error("chf_min_tree result above input %0d", i);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,214 @@
+// ============================================================================
+// chf_ram_1r1w.sv : one-read one-write RAM wrapper
+// ============================================================================
+
+module chf_ram_1r1w #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic                     clk_i,
+    input  logic                     re_i,
+    input  logic [$clog2(DEPTH)-1:0] raddr_i,
+    output logic [        WIDTH-1:0] rdata_o,
+    input  logic                     we_i,
+    input  logic [$clog2(DEPTH)-1:0] waddr_i,
+    input  logic [        WIDTH-1:0] wdata_i
+);
+
+  // ==========================================================================
+  // Mapping
+  // ==========================================================================
+
+  localparam int unsigned LATENCY = 2;
+  localparam int unsigned ADDR_WIDTH = $clog2(DEPTH);
+  localparam int unsigned FLOP_BITS = 4096;
+  localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_BITS;
+
+  // Macro kinds
+  localparam int unsigned KIND_128X64 = 0;
+  localparam int unsigned KIND_64X64 = 1;
+  localparam int unsigned KINDS = 2;
+  localparam int unsigned MACRO_WIDTH = 64;
+
+  function automatic int unsigned macro_depth(int unsigned kind);
+    case (kind)
+      KIND_128X64: return 128;
+      default:     return 64;
+    endcase
+  endfunction
+
+  // Placed area in units of 0.01 um squared, LEF size plus the 2 um halo
+  function automatic longint unsigned macro_footprint(int unsigned kind);
+    case (kind)
+      KIND_128X64: return longint'(836 + 400) * longint'(3360 + 400);
+      default:     return longint'(836 + 400) * longint'(2800 + 400);
+    endcase
+  endfunction
+
+  // Macro sizes are powers of two, so a shift rounds up the tile count
+  function automatic int unsigned tiles_for(int unsigned size, int unsigned macro_size);
+    return (size + macro_size - 1) >> $clog2(macro_size);
+  endfunction
+
+  function automatic int unsigned tile_count(int unsigned kind);
+    int unsigned rows;
+    int unsigned columns;
+    rows = tiles_for(DEPTH, macro_depth(kind));
+    columns = tiles_for(WIDTH, MACRO_WIDTH);
+    return rows * columns;
+  endfunction
+
+  function automatic longint unsigned placed_area(int unsigned kind);
+    return longint'(tile_count(kind)) * macro_footprint(kind);
+  endfunction
+
+  // Smallest placed area, first kind on a tie
+  function automatic int unsigned best_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      if (placed_area(kind) < placed_area(best)) best = kind;
+    end
+    return best;
+  endfunction
+
+  if (LATENCY != chf_pkg::RAM_READ_LATENCY) begin : g_latency_check
+    $error("chf_ram_1r1w latency %0d differs from the package", LATENCY);
+  end
+
+  if (DEPTH < 2) begin : g_depth_check
+    $error("chf_ram_1r1w needs a depth of at least 2");
+  end
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  if (USE_FLOPS) begin : g_flops
+    logic [WIDTH-1:0] memory [DEPTH];
+    logic [WIDTH-1:0] read_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        memory[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        read_q <= memory[raddr_i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      rdata_o <= read_q;
+    end
+  end else begin : g_macros
+    localparam int unsigned KIND = best_kind();
+    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
+    localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = tiles_for(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLUMNS = tiles_for(WIDTH, MACRO_WIDTH);
+    localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_WIDTH-1:0] macro_raddr;
+    logic [MACRO_ADDR_WIDTH-1:0] macro_waddr;
+    logic [    PADDED_WIDTH-1:0] padded_wdata;
+    logic [    PADDED_WIDTH-1:0] row_rdata    [ROWS];
+    logic [    PADDED_WIDTH-1:0] read_data;
+    logic [            ROWS-1:0] row_read;
+    logic [            ROWS-1:0] row_write;
+
+    assign padded_wdata = PADDED_WIDTH'(wdata_i);
+
+    // Row select
+    if (ROWS > 1) begin : g_rows
+      localparam int unsigned ROW_WIDTH = ADDR_WIDTH - MACRO_ADDR_WIDTH;
+
+      logic [ROW_WIDTH-1:0] read_row;
+      logic [ROW_WIDTH-1:0] read_row_q;
+      logic [ROW_WIDTH-1:0] write_row;
+
+      assign read_row = raddr_i[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      assign write_row = waddr_i[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      assign macro_raddr = raddr_i[MACRO_ADDR_WIDTH-1:0];
+      assign macro_waddr = waddr_i[MACRO_ADDR_WIDTH-1:0];
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_enable
+        assign row_read[r]  = re_i && (read_row == ROW_WIDTH'(r));
+        assign row_write[r] = we_i && (write_row == ROW_WIDTH'(r));
+      end
+
+      always_ff @(posedge clk_i) begin
+        read_row_q <= read_row;
+      end
+
+      assign read_data = row_rdata[read_row_q];
+    end else begin : g_one_row
+      assign macro_raddr = MACRO_ADDR_WIDTH'(raddr_i);
+      assign macro_waddr = MACRO_ADDR_WIDTH'(waddr_i);
+      assign row_read    = re_i;
+      assign row_write   = we_i;
+      assign read_data   = row_rdata[0];
+    end
+
+    // Tiles
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        if (KIND == KIND_128X64) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_read[r]),
+              .raddr_in (macro_raddr),
+              .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (clk_i),
+              .wen_in   (row_write[r]),
+              .waddr_in (macro_waddr),
+              .wdata_in (padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ('1)
+          );
+        end else if (KIND == KIND_64X64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_read[r]),
+              .raddr_in (macro_raddr),
+              .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (clk_i),
+              .wen_in   (row_write[r]),
+              .waddr_in (macro_waddr),
+              .wdata_in (padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ('1)
+          );
+        end
+      end
+    end
+
+    // Output register
+    always_ff @(posedge clk_i) begin
+      rdata_o <= read_data[WIDTH-1:0];
+    end
+
+    if (PADDED_WIDTH > WIDTH) begin : g_padding
+      logic unused_padding;
+      assign unused_padding = ^read_data[PADDED_WIDTH-1:WIDTH];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_no_collision :
+  assert property (@(posedge clk_i) !(re_i && we_i && raddr_i == waddr_i))
+  else $error("chf_ram_1r1w read and write of address %0d in one cycle", raddr_i);
+
+  if (DEPTH < (1 << ADDR_WIDTH)) begin : g_range_check
+    a_read_range :
+    assert property (@(posedge clk_i) re_i |-> raddr_i < ADDR_WIDTH'(DEPTH))
+    else $error("chf_ram_1r1w read address %0d out of range", raddr_i);
+
+    a_write_range :
+    assert property (@(posedge clk_i) we_i |-> waddr_i < ADDR_WIDTH'(DEPTH))
+    else $error("chf_ram_1r1w write address %0d out of range", waddr_i);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,212 @@
+// ============================================================================
+// chf_ram_sp.sv : single-port RAM wrapper, flops or ASAP7 macros
+// ============================================================================
+
+module chf_ram_sp #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic                     clk_i,
+    input  logic                     en_i,
+    input  logic                     we_i,
+    input  logic [$clog2(DEPTH)-1:0] addr_i,
+    input  logic [        WIDTH-1:0] wdata_i,
+    output logic [        WIDTH-1:0] rdata_o
+);
+
+  // ==========================================================================
+  // Mapping
+  // ==========================================================================
+
+  localparam int unsigned LATENCY = 2;
+  localparam int unsigned ADDR_WIDTH = $clog2(DEPTH);
+  localparam int unsigned FLOP_BITS = 4096;
+  localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_BITS;
+
+  // Macro kinds
+  localparam int unsigned KIND_128X64 = 0;
+  localparam int unsigned KIND_64X256 = 1;
+  localparam int unsigned KIND_256X256 = 2;
+  localparam int unsigned KINDS = 3;
+
+  function automatic int unsigned macro_depth(int unsigned kind);
+    case (kind)
+      KIND_128X64: return 128;
+      KIND_64X256: return 64;
+      default:     return 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned kind);
+    case (kind)
+      KIND_128X64: return 64;
+      default:     return 256;
+    endcase
+  endfunction
+
+  // Placed area in units of 0.01 um squared, from the LEF size with the 2 um
+  // macro halo added on every side. The halo makes a few wide macros cheaper
+  // than many narrow ones of the same total area.
+  function automatic longint unsigned macro_footprint(int unsigned kind);
+    case (kind)
+      KIND_128X64: return longint'(1672 + 400) * longint'(2160 + 400);
+      KIND_64X256: return longint'(3325 + 400) * longint'(4680 + 400);
+      default:     return longint'(3325 + 400) * longint'(8400 + 400);
+    endcase
+  endfunction
+
+  // Macro sizes are powers of two, so a shift rounds up the tile count
+  function automatic int unsigned tiles_for(int unsigned size, int unsigned macro_size);
+    return (size + macro_size - 1) >> $clog2(macro_size);
+  endfunction
+
+  function automatic int unsigned tile_count(int unsigned kind);
+    int unsigned rows;
+    int unsigned columns;
+    rows = tiles_for(DEPTH, macro_depth(kind));
+    columns = tiles_for(WIDTH, macro_width(kind));
+    return rows * columns;
+  endfunction
+
+  function automatic longint unsigned placed_area(int unsigned kind);
+    return longint'(tile_count(kind)) * macro_footprint(kind);
+  endfunction
+
+  // Smallest placed area, first kind on a tie
+  function automatic int unsigned best_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      if (placed_area(kind) < placed_area(best)) best = kind;
+    end
+    return best;
+  endfunction
+
+  if (LATENCY != chf_pkg::RAM_READ_LATENCY) begin : g_latency_check
+    $error("chf_ram_sp latency %0d differs from the package", LATENCY);
+  end
+
+  if (DEPTH < 2) begin : g_depth_check
+    $error("chf_ram_sp needs a depth of at least 2");
+  end
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  if (USE_FLOPS) begin : g_flops
+    logic [WIDTH-1:0] memory [DEPTH];
+    logic [WIDTH-1:0] read_q;
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && we_i) begin
+        memory[addr_i] <= wdata_i;
+      end
+      if (en_i && !we_i) begin
+        read_q <= memory[addr_i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      rdata_o <= read_q;
+    end
+  end else begin : g_macros
+    localparam int unsigned KIND = best_kind();
+    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
+    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
+    localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = tiles_for(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLUMNS = tiles_for(WIDTH, MACRO_WIDTH);
+    localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_WIDTH-1:0] macro_addr;
+    logic [    PADDED_WIDTH-1:0] padded_wdata;
+    logic [    PADDED_WIDTH-1:0] row_rdata    [ROWS];
+    logic [    PADDED_WIDTH-1:0] read_data;
+    logic [            ROWS-1:0] row_enable;
+
+    assign padded_wdata = PADDED_WIDTH'(wdata_i);
+
+    // Row select
+    if (ROWS > 1) begin : g_rows
+      localparam int unsigned ROW_WIDTH = ADDR_WIDTH - MACRO_ADDR_WIDTH;
+
+      logic [ROW_WIDTH-1:0] row;
+      logic [ROW_WIDTH-1:0] row_q;
+
+      assign row = addr_i[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      assign macro_addr = addr_i[MACRO_ADDR_WIDTH-1:0];
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_enable
+        assign row_enable[r] = en_i && (row == ROW_WIDTH'(r));
+      end
+
+      always_ff @(posedge clk_i) begin
+        row_q <= row;
+      end
+
+      assign read_data = row_rdata[row_q];
+    end else begin : g_one_row
+      assign macro_addr = MACRO_ADDR_WIDTH'(addr_i);
+      assign row_enable = en_i;
+      assign read_data  = row_rdata[0];
+    end
+
+    // Tiles
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        if (KIND == KIND_128X64) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_enable[r]),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == KIND_64X256) begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_enable[r]),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == KIND_256X256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_enable[r]),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+    // Output register
+    always_ff @(posedge clk_i) begin
+      rdata_o <= read_data[WIDTH-1:0];
+    end
+
+    if (PADDED_WIDTH > WIDTH) begin : g_padding
+      logic unused_padding;
+      assign unused_padding = ^read_data[PADDED_WIDTH-1:WIDTH];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  if (DEPTH < (1 << ADDR_WIDTH)) begin : g_range_check
+    a_addr_range :
+    assert property (@(posedge clk_i) en_i |-> addr_i < ADDR_WIDTH'(DEPTH))
+    else $error("chf_ram_sp address %0d out of range", addr_i);
+  end
+`endif
+
+endmodule

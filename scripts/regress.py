@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+# ============================================================================
+# regress.py : Verilator builds and runs of the testbenches
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = Path("build")
+TOP_BUILDS = ["full", "stripped"]
+COMPILE_TIMEOUT = 1800
+
+
+def read_list(path, default):
+    if not path.is_file():
+        return default
+    lines = [line.split("#", 1)[0].strip() for line in path.read_text().splitlines()]
+    lines = [line for line in lines if line]
+    return lines or default
+
+
+def compile_bench(name, build, files, top, jobs):
+    mdir = BUILD / "sim" / name / build
+    log = BUILD / "log" / name / build / "compile.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    mdir.mkdir(parents=True, exist_ok=True)
+    flist = Path("rtl") / f"chf_{build}.f"
+    if not flist.is_file():
+        log.write_text(f"{flist} is missing\n")
+        return None, f"{flist} is missing"
+    if not files.is_file():
+        log.write_text(f"{files} is missing\n")
+        return None, f"{files} is missing"
+
+    # Lint-class warnings are not fatal here because lint owns them
+    command = [
+        "verilator", "--binary", "--timing", "--assert",
+        "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+        "-CFLAGS", "-O2", "-j", str(jobs),
+        "--Mdir", str(mdir), "--top-module", top, "-o", top,
+        "-f", str(flist), "-f", str(files),
+    ]
+    try:
+        with log.open("w") as out:
+            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=COMPILE_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return None, "compile time-out"
+    if result.returncode != 0:
+        return None, f"compile failed, see {log}"
+    return mdir / top, None
+
+
+def run_bench(binary, seed, plusargs, log, timeout):
+    log.parent.mkdir(parents=True, exist_ok=True)
+    command = [
+        str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+        f"+seed={seed}", *plusargs,
+    ]
+    try:
+        with log.open("w") as out:
+            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return f"time-out after {timeout} s"
+    lines = log.read_text(errors="replace").splitlines()
+    if result.returncode != 0:
+        return f"exit code {result.returncode}"
+    for marker in ("TEST FAILED", "%Error", "%Fatal"):
+        if any(marker in line for line in lines):
+            return f"output contains {marker}"
+    if not any(line.strip() == "TEST PASSED" for line in lines):
+        return "no TEST PASSED line"
+    return None
+
+
+def unit_plan(name):
+    directory = Path("dv") / "unit" / name
+    builds = read_list(directory / "builds", ["full"])
+    seeds = read_list(directory / "seeds", ["1"])
+    return [(name, build, directory / "files.f", f"tb_{name}",
+             [(seed, [], BUILD / "log" / name / build / f"seed{seed}.log") for seed in seeds])
+            for build in builds]
+
+
+def top_plan(builds, tests):
+    directory = Path("dv") / "top"
+    plan = []
+    for build in builds:
+        runs = [(seed, [f"+test={test}", *extra],
+                 BUILD / "log" / "top" / build / f"{test}_seed{seed}.log")
+                for test, seed, extra in tests]
+        plan.append(("top", build, directory / "files.f", "tb_chf_top", runs))
+    return plan
+
+
+def top_tests():
+    tests = []
+    for line in read_list(Path("dv") / "top" / "tests.list", []):
+        fields = line.split()
+        if len(fields) < 2:
+            raise SystemExit(f"dv/top/tests.list: bad line '{line}'")
+        tests.append((fields[0], fields[1], fields[2:]))
+    return tests
+
+
+def execute(plan, jobs, timeout):
+    passed = 0
+    failed = 0
+    futures = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for name, build, files, top, runs in plan:
+            print(f"BUILD {name} {build}", flush=True)
+            binary, problem = compile_bench(name, build, files, top, jobs)
+            for seed, plusargs, log in runs:
+                label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
+                if binary is None:
+                    futures.append((label, log, None, problem))
+                else:
+                    futures.append((label, log, pool.submit(run_bench, binary, seed,
+                                                            plusargs, log, timeout), None))
+        for label, log, future, problem in futures:
+            if future is not None:
+                problem = future.result()
+            if problem is None:
+                passed += 1
+                print(f"PASS {label}")
+            else:
+                failed += 1
+                print(f"FAIL {label}: {problem} ({log})")
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", help="run one unit test directory")
+    parser.add_argument("--top", help="run one top-level test")
+    parser.add_argument("--perf", action="store_true", help="run the performance test")
+    parser.add_argument("--seed", default="1")
+    parser.add_argument("--build", default="full")
+    parser.add_argument("--plusargs", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+    os.chdir(ROOT)
+
+    extra = args.plusargs.split()
+    missing = 0
+    if args.unit:
+        if not (Path("dv") / "unit" / args.unit).is_dir():
+            raise SystemExit(f"dv/unit/{args.unit} does not exist")
+        plan = unit_plan(args.unit)
+    elif args.top or args.perf:
+        test = "perf" if args.perf else args.top
+        plan = top_plan([args.build], [(test, args.seed, extra)])
+    else:
+        plan = []
+        for directory in sorted((Path("dv") / "unit").glob("*/")):
+            plan += unit_plan(directory.name)
+        if (Path("dv") / "top").is_dir():
+            tests = top_tests()
+            if not tests:
+                print("FAIL top: dv/top/tests.list is missing or empty")
+                missing = 1
+            else:
+                plan += top_plan(TOP_BUILDS, tests)
+
+    passed, failed = execute(plan, args.jobs, args.timeout)
+    failed += missing
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or passed == 0 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
