@@ -41,7 +41,7 @@ package chf_pkg;
       instances: 16,
       jobs: 4,
       reads: 32,
-      pass_fifo_depth: 16,
+      pass_fifo_depth: 32,
       ray_buffer: 16,
       smooth_blend: 1'b1,
       statistics: 1'b1
@@ -61,7 +61,7 @@ package chf_pkg;
       instances: 16,
       jobs: 4,
       reads: 32,
-      pass_fifo_depth: 16,
+      pass_fifo_depth: 32,
       ray_buffer: 16,
       smooth_blend: 1'b0,
       statistics: 1'b0
@@ -81,7 +81,7 @@ package chf_pkg;
       instances: 16,
       jobs: 4,
       reads: 32,
-      pass_fifo_depth: 16,
+      pass_fifo_depth: 32,
       ray_buffer: 16,
       smooth_blend: 1'b1,
       statistics: 1'b1
@@ -101,7 +101,7 @@ package chf_pkg;
       instances: 16,
       jobs: 4,
       reads: 32,
-      pass_fifo_depth: 16,
+      pass_fifo_depth: 32,
       ray_buffer: 16,
       smooth_blend: 1'b0,
       statistics: 1'b0

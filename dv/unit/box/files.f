@@ -1,0 +1,1 @@
+dv/unit/box/tb_box.sv

@@ -1,0 +1,1 @@
+dv/unit/trilin/tb_trilin.sv

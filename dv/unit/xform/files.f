@@ -1,0 +1,1 @@
+dv/unit/xform/tb_xform.sv
