@@ -101,7 +101,8 @@ Offset   Name              Access Reset    Content
 0x014    RING_SIZE         RW     0        [4:0] log2 of ring entries, 0 to 16
 0x018    RING_TAIL         RW     0        [15:0] index of the next free ring entry
 0x01C    RING_HEAD         RO     0        [15:0] index of the oldest job not completed
-0x020    ATLAS_BASE        RW     0        Brick atlas byte address, bits 8:0 ignored
+0x020    ATLAS_BASE        RW     0        Brick atlas byte address, bits 8:0 ignored,
+                                           changed only while STATUS.IDLE is set
 0x024    COMMIT            WO     \-       Write any value to commit the staging bank
 0x028    EPOCH_CURRENT     RO     0        [7:0] sequence number of the newest committed epoch
 0x02C    EPOCH_RETIRED     RO     0        [7:0] sequence number of the last retired epoch,
@@ -118,6 +119,7 @@ Offset   Name              Access Reset    Content
 0x054    BLEND_FACTOR      RW     0        Smooth-blend factor q = 1/(4r), u15.16
 0x058    IND_BASE          RW     0        Indirection table byte address, bit 0 ignored
 0x05C    INST_COUNT        RW     0        [4:0] number of instances, 0 to 16
+                                           (a larger value is stored as 16)
 0x060    IND_INVAL_BASE    RW     0        First byte address of the indirection range to
                                            invalidate, bits 4:0 ignored
 0x064    IND_INVAL_LINES   RW     0        [15:0] number of 32-byte lines in that range
@@ -327,7 +329,8 @@ The list of ray i is 32 bytes at list array + 32 * i. Byte 0 is the
 candidate count and bytes 1 to 8 are the instance indices of candidates 0 to
 7. Other bytes are ignored. A count above 8 or an index (among the first
 count bytes) at or above the epoch's INST_COUNT makes the ray finish at
-admission with status BAD_LIST.
+admission with status BAD_LIST, which takes precedence over EMPTY. An index
+may appear more than once, and each occurrence is a candidate of its own.
 
 4.4 Result
 ----------
@@ -367,7 +370,7 @@ count of 0. Other statuses report the steps completed.
 ---------------------
 
 The indirection table of an epoch is an array of 16-bit entries at
-IND_BASE. Bit 15 is PRESENT and bits 14:0 are the atlas slot of the brick.
+IND_BASE. Entry and brick addresses wrap at 32 bits. Bit 15 is PRESENT and bits 14:0 are the atlas slot of the brick.
 An entry is read with its whole 32-byte line (16 entries).
 
 4.6 Instance record
@@ -394,7 +397,7 @@ The grid of an instance is 2^Lx by 2^Ly by 2^Lz bricks, L from 0 to 7, and
 one grid unit is one brick. The box must contain the instance's geometry, and
 the margin must not exceed the distance that a sample of the instance can
 represent, so that a candidate beyond its margin may be bounded by its box
-alone.
+alone. The margin must be below 2^31.
 
 4.7 Brick
 ---------
@@ -596,8 +599,8 @@ Otherwise
   Y = floor(D * D / (2 * DP))
   H = floor(sqrt(D * D - Y * Y))
 
-where sqrt is the exact real square root. Then 0 <= Y < D, so H is real and
-positive. The unit computes both with reciprocal and square-root pipelines
+where sqrt is the exact real square root. Then 0 <= Y <= D, so H is real
+and not negative. The unit computes both with reciprocal and square-root pipelines
 that return these exact floors.
 
 7.4 Aperture

@@ -109,30 +109,59 @@ def top_tests():
     return tests
 
 
+def known_failures():
+    known = {}
+    for line in read_list(Path("dv") / "known_failures.list", []):
+        fields = line.split(None, 3)
+        if len(fields) < 4:
+            raise SystemExit(f"dv/known_failures.list: bad line '{line}'")
+        known[tuple(fields[:3])] = fields[3]
+    return known
+
+
 def execute(plan, jobs, timeout):
     passed = 0
     failed = 0
+    known_failed = 0
+    known = known_failures()
+    compile_jobs = max(1, min(len(plan), jobs // 2))
+
+    # Compiles run side by side, each with its share of the cores
+    with concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as pool:
+        binaries = [pool.submit(compile_bench, name, build, files, top,
+                                max(1, jobs // compile_jobs))
+                    for name, build, files, top, runs in plan]
+        binaries = [future.result() for future in binaries]
+
     futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, build, files, top, runs in plan:
+        for (name, build, files, top, runs), (binary, problem) in zip(plan, binaries):
             print(f"BUILD {name} {build}", flush=True)
-            binary, problem = compile_bench(name, build, files, top, jobs)
             for seed, plusargs, log in runs:
+                test = plusargs[0].split("=", 1)[1] if plusargs else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
+                reason = known.get((name, build, test)) or known.get((name, "*", test))
                 if binary is None:
-                    futures.append((label, log, None, problem))
+                    futures.append((label, log, None, problem, reason))
                 else:
                     futures.append((label, log, pool.submit(run_bench, binary, seed,
-                                                            plusargs, log, timeout), None))
-        for label, log, future, problem in futures:
+                                                            plusargs, log, timeout),
+                                    None, reason))
+        for label, log, future, problem, reason in futures:
             if future is not None:
                 problem = future.result()
             if problem is None:
                 passed += 1
-                print(f"PASS {label}")
+                note = " (listed as a known failure, now passes)" if reason else ""
+                print(f"PASS {label}{note}")
+            elif reason is not None:
+                known_failed += 1
+                print(f"KNOWN {label}: {problem} ({log}); known issue: {reason}")
             else:
                 failed += 1
                 print(f"FAIL {label}: {problem} ({log})")
+    if known_failed:
+        print(f"{known_failed} known failures, each listed in dv/known_failures.list")
     return passed, failed
 
 
