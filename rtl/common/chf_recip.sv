@@ -44,8 +44,11 @@ module chf_recip #(
   end
 
   if (NUMERATOR_LATENCY != STAGES - NUMERATOR_STAGE) begin : g_numerator_check
-    $error("chf_recip: numerator latency is %0d, caller expects %0d", STAGES - NUMERATOR_STAGE,
-           NUMERATOR_LATENCY);
+    $error(
+        "chf_recip: numerator latency is %0d, caller expects %0d",
+        STAGES - NUMERATOR_STAGE,
+        NUMERATOR_LATENCY
+    );
   end
 
   if (DEN_W < 1 || DEN_W > 32 || QUO_W < 1 || QUO_W > 31 || NUM_W < 1 || NUM_W > 64)
@@ -62,8 +65,10 @@ module chf_recip #(
   // with its leading one dropped.
   function automatic logic [255:0][15:0] seed_table();
     logic [255:0][15:0] table_value;
+    logic [31:0] twice;
     for (int unsigned index = 0; index < 256; index++) begin
-      table_value[index] = 16'((((32'd1 << 27) / (32'd513 + 32'(2 * index)) + 32'd1) >> 1) - 32'd65536);
+      twice = (32'd1 << 27) / (32'd513 + 32'(2 * index));
+      table_value[index] = 16'(((twice + 32'd1) >> 1) - 32'd65536);
     end
     return table_value;
   endfunction
@@ -270,12 +275,12 @@ module chf_recip #(
     logic [31:0] divisor;
   } divisor_side_t;
 
-  divisor_side_t divisor_entry;
-  divisor_side_t divisor_late;
-  logic          divisor_valid;
+  divisor_side_t        divisor_entry;
+  divisor_side_t        divisor_late;
+  logic                 divisor_valid;
 
   // The divisor is registered once with the normalization
-  logic [31:0] divisor_q;
+  logic          [31:0] divisor_q;
 
   always_ff @(posedge clk_i) begin
     divisor_q <= divisor;
@@ -315,9 +320,12 @@ module chf_recip #(
   assign saturate  = divisor_late.zero || ((numerator >> QUO_W) >= 64'(divisor_late.divisor));
 
   always_ff @(posedge clk_i) begin
-    head_q        <= 32'(numerator >> divisor_late.shift);
-    check_entry_q <= '{saturate: saturate, numerator: numerator[33:0],
-                       divisor: divisor_late.divisor};
+    head_q <= 32'(numerator >> divisor_late.shift);
+    check_entry_q <= '{
+        saturate: saturate,
+        numerator: numerator[33:0],
+        divisor: divisor_late.divisor
+    };
   end
 
   // ==========================================================================
@@ -392,7 +400,7 @@ module chf_recip #(
   logic [31:0] rem_00_q;
   logic [17:0] rem_01_q;
   logic [17:0] rem_10_q;
-  logic [ 1:0] rem_11_q;
+  logic [1:0] rem_11_q;
   logic [31:0] estimate_1_q;
   logic [31:0] estimate_plus_1_q;
   logic [31:0] estimate_plus_2_q;

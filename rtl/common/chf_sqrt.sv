@@ -9,7 +9,7 @@ module chf_sqrt #(
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       valid_i,
-    input  logic [           ARG_W-1:0] radicand_i,
+    input  logic [          ARG_W-1:0] radicand_i,
     output logic                       valid_o,
     output logic [(ARG_W + 1)/2 - 1:0] root_o
 );
@@ -23,9 +23,10 @@ module chf_sqrt #(
   // H1 = floor((H0 + floor(X / H0)) / 2) then lands on floor(sqrt(X)) or one
   // above it, and the sign of X - H1^2 picks between the two.
   //
-  // Error bound: the table and its roundings put 2^32 sqrt(z) at most 66,563
-  // below the estimate for z in [1/4, 1), and with at least one bit pair of
-  // normalization that is below 2^(16 + pairs / 2), which keeps the Heron
+  // Error bound: the tangent, its rounded-up entries and the truncated offset
+  // leave the table value at most 66,563 above 2^32 sqrt(z) for z in [1/4, 1);
+  // after the shift by at least one bit pair this is below 2^(16 + pairs / 2),
+  // which keeps H0 - sqrt(X) under 1 + sqrt(1 + 2 sqrt(X)) and so the Heron
   // excess (H0 - s)^2 / (2 H0) under 1.
   localparam int unsigned ROOT_W = (ARG_W + 1) / 2;
   localparam int unsigned RECIP_LATENCY = 17;
@@ -190,10 +191,10 @@ module chf_sqrt #(
   // Heron step
   // ==========================================================================
 
-  logic [ARG_W-1:0] radicand_late;
-  logic             radicand_valid;
-  logic [ROOT_W:0]  estimate_late;
-  logic             estimate_valid;
+  logic [ ARG_W-1:0] radicand_late;
+  logic              radicand_valid;
+  logic [  ROOT_W:0] estimate_late;
+  logic              estimate_valid;
   logic [ROOT_W-1:0] quotient;
   logic              quotient_valid;
 
@@ -253,7 +254,7 @@ module chf_sqrt #(
   );
 
   logic [ROOT_W+1:0] heron_sum;
-  logic [ROOT_W:0]   heron_q;
+  logic [  ROOT_W:0] heron_q;
 
   assign heron_sum = (ROOT_W + 2)'(estimate_late) + (ROOT_W + 2)'(quotient);
 
@@ -266,12 +267,12 @@ module chf_sqrt #(
   // ==========================================================================
 
   // Low 34 bits of H1^2 from three partial products
-  logic [31:0]       heron_wide;
-  logic [31:0]       square_low_q;
-  logic [16:0]       square_cross_q;
-  logic [ 1:0]       square_high_q;
-  logic [ROOT_W:0]   root_q;
-  logic [ROOT_W:0]   root_less_q;
+  logic [    31:0] heron_wide;
+  logic [    31:0] square_low_q;
+  logic [    16:0] square_cross_q;
+  logic [     1:0] square_high_q;
+  logic [ROOT_W:0] root_q;
+  logic [ROOT_W:0] root_less_q;
 
   assign heron_wide = 32'(heron_q);
 
@@ -316,7 +317,9 @@ module chf_sqrt #(
   a_estimate_above :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(valid_q[ESTIMATE_STAGE-1] &&
-        128'(estimate_q) * 128'(estimate_q) < 128'($past(radicand_i, ESTIMATE_STAGE))))
+        128'(estimate_q) * 128'(estimate_q) < 128'($past(
+      radicand_i, ESTIMATE_STAGE
+  ))))
   else $error("chf_sqrt: estimate below the root");
 
   // One correction is enough: (H1 - 1)^2 <= X

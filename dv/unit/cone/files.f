@@ -1,0 +1,1 @@
+dv/unit/cone/tb_cone.sv

@@ -1,0 +1,1 @@
+dv/unit/fold/tb_fold.sv

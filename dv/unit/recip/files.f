@@ -1,0 +1,1 @@
+dv/unit/recip/tb_recip.sv
