@@ -673,6 +673,16 @@ Wake-up for a slot that was freed               Ignored; the next ray in the slo
 Invalidate against a fill in flight             The fill is discarded and its waiters replay;
                                                 they read memory again
 Fill of a line whose rays all left              The line is installed normally
+Primary miss with every way of its set held by  The ray waits on one of those MSHRs and looks
+live MSHRs                                      up again after that fill
+Primary miss with every MSHR live               The ray waits for a freed MSHR, which is
+                                                reserved for one waiting ray, round-robin
+Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR
+frees
+Reservation not used by its ray's next pass     It passes to another waiting ray, which is
+                                                woken
+Fill response for an invalidated (poisoned)     The data is dropped. A new miss on the slot
+MSHR                                            reads memory again into a fresh MSHR
 Commit while every slot is live, also during    Held pending until a slot retires
 an abort
 Staging write or COMMIT while STAGING_BUSY      SLVERR, nothing written

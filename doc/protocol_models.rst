@@ -1,0 +1,484 @@
+===========================
+Brick cache protocol models
+===========================
+
+1 Design
+========
+
+The brick cache's miss, merge, fill, invalidate and wake-up protocol, and the
+ray slot states that depend on it, are checked in Murphi before chf_bcache is
+written. Two models are used. The message model (model/chf_cache_protocol.m)
+treats every lookup, fill response, invalidate and wake-up as one atomic
+message, and a message that arrives in a state that does not expect it is an
+error. The pipeline model (model/chf_cache_pipeline.m) steps the lookup
+pipeline one clock at a time, with only the stalls and bypasses that the
+Chiffonade-RTU architecture states in sections 4.1, 4.2 and 5. Both are
+explicit-state models for rumur, and each runs at the smallest size at which
+requests from different rays collide on one slot, one MSHR and one way.
+
+1.1 Message model
+-----------------
+
+Two ray slots step through free, ready, in flight, parked and done. A ready
+ray issues a pass group with one lookup, which hits, hits an error line,
+merges into a live MSHR, allocates an MSHR or joins the full-file mask. The
+pass group then returns, and its next state is taken from the lookup result
+and the ray's wake-up flag. Fills return good or with an error, in any order
+across MSHRs. An invalidate of any slot can arrive at any time, so it meets
+lines, live MSHRs and fills still in flight, and a new miss on the same slot
+can allocate a fresh MSHR beside the poisoned one. One abort per run marks the
+admitted rays aborted and wakes the parked ones. A done ray writes its result,
+its slot is freed and later reused by a new ray.
+
+1.2 Pipeline model
+------------------
+
+A pass group of up to two lanes goes through four stages, one per cycle: tag
+and MSHR compare, allocation, bank read and return. The compare result is
+registered, the allocation stage takes at most one MSHR per cycle and compares
+each miss against the previous cycle's allocation, and the bank stage reads
+the way that the compare hit. A fill is two beats, which arrive on R at any
+cycle after the request into a two-entry fill FIFO. The FIFO head writes its
+way when no lane at the bank stage reads that way, and takes the cycle after
+waiting one cycle, displacing those lanes. The last beat sets the tag valid,
+frees the MSHR and drives that cycle's wake-up vector. The return computes
+the ray's next state from the pass group, the wake-up vector and the flag
+together. A lane can also read a resident brick of another set (a remote
+lane), and the bank stage can hold a read of another set from rays outside the
+model, so fill beats meet real bank traffic.
+
+2 Size and omissions
+====================
+
+The sizes below are the smallest at which the collisions occur. Three slots
+over two ways force evictions while two MSHRs are live, and two lanes per pass
+are needed for a second primary miss in one cycle and for a full file with two
+rays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 10 10 10 10 22
+
+   * - Model
+     - Ray slots
+     - Slots
+     - MSHRs
+     - Ways
+     - Lanes
+     - Other
+   * - chf_cache_protocol
+     - 2
+     - 3
+     - 2
+     - 2
+     - 1
+     - one abort
+   * - chf_cache_protocol, one way
+     - 2
+     - 3
+     - 2
+     - 1
+     - 1
+     - one abort
+   * - chf_cache_pipeline
+     - 2
+     - 3
+     - 2
+     - 2
+     - 2
+     - 2 beats, FIFO 2, wait 1
+
+The one-way run of the message model is generated from the same file. It is
+the only size at which a primary miss finds every way of its set held by a
+live MSHR, which the full design reaches with 16 MSHRs over 8 ways.
+
+The message model leaves out the following:
+
+- Pipeline timing. Every lookup, fill and invalidate is atomic.
+- Fill beats and the fill FIFO. A fill is one response.
+- Lanes. A pass group carries one lookup.
+- Epochs. Any slot can be invalidated at any time, which is stronger than
+  recycling a slot only after its last epoch retires.
+- Indirection lines and MSHRs and the range invalidate, which use the same
+  MSHR mechanism.
+- More than one set and more than one job.
+- The round-robin order of the full-file pick, which is replaced by any pick.
+
+The pipeline model leaves out the following:
+
+- Invalidates, copy tokens, poisoned MSHRs, error fills and abort, which the
+  message model covers. A new-epoch ray issues only after the last copy
+  token has passed chf_bcache, so no lookup of a recycled slot can sit in the
+  compare stage right behind its token.
+- The stages between issue and compare and between bank read and return. The
+  loop is four cycles instead of about sixty.
+- More than one set, apart from the remote reads.
+- Set exhaustion, which two ways and two MSHRs cannot reach.
+- The pick of a released reservation's next owner, which with two rays can
+  only be the other ray.
+
+3 Properties
+============
+
+The table lists the properties. An invariant is checked in every state, an
+assertion at the point where it is written, a liveness property requires that
+the named condition can be reached from every state, and a cover must be hit
+at least once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 18 18
+
+   * - Class
+     - Property
+     - Kind
+     - Models
+   * - Ownership
+     - At most one valid way per slot. At most one live MSHR per slot, each
+       on its own way. Never a valid line and a live MSHR for one slot. The
+       way of a live MSHR holds no valid tag.
+     - Invariant
+     - Both
+   * - Data
+     - No hit on a line filled by a read issued before the slot's invalidate,
+       and no such line ever installed. A bank read returns the complete
+       brick that the compare hit. A valid tag covers a complete brick.
+     - Invariant, assertion
+     - Both
+   * - Order
+     - A fill response or beat arrives only for an MSHR that is allocated,
+       and each allocated MSHR owns exactly one outstanding fill. A merge or
+       bypass writes only a live MSHR of its own slot. Beats queued, written
+       and due add up to one fill. One pass group per stage.
+     - Invariant, assertion
+     - Both
+   * - Wake-up
+     - A parked ray is in a live MSHR's waiter mask or in the full-file mask.
+       A full-file waiter exists only while every MSHR is live or reserved. A
+       reservation belongs to a ray slot that is in use and will use or
+       release it. Waiter and full-file bits only name rays in use. A
+       wake-up never names a free ray slot.
+     - Invariant, assertion
+     - Both
+   * - Deadlock
+     - Every parked ray can be woken, every ray in flight returns, every MSHR
+       frees and every reservation is released. The whole unit can drain to
+       no ray and no MSHR in use. No state is stuck.
+     - Liveness, deadlock
+     - Both (the pipeline model checks the drain only)
+   * - Reachability
+     - Each race named in sections 4.1 to 5 of the architecture happens at
+       least once (for example a merge in the freeing cycle, a return meeting
+       a wake-up, a fresh MSHR beside a poisoned one).
+     - Cover
+     - Both
+
+The liveness checks would be met trivially if new traffic or an abort could
+always rescue a stuck ray. New traffic can therefore stop at any time, after
+which only replays, final passes, fills and frees run, and it resumes only
+once the unit has drained. Abort is armed once per run.
+
+4 Running and results
+=====================
+
+``make model`` at the top level calls ``make -C model``, which generates each
+verifier with rumur into build/model/, compiles it with ``gcc -O2 -mcx16`` and
+runs it. The targets ``protocol`` (both message model runs) and ``pipeline``
+run one model. A run fails on any error, deadlock, unmet liveness property or
+unhit cover, on a missing rumur, and when it passes the 300 s limit.
+
+The results below were measured on an 8-thread host with rumur 2025.02.02.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Run
+     - States
+     - Rules fired
+     - Run time
+     - Result
+   * - chf_cache_protocol
+     - 114,807
+     - 869,643
+     - 15 s
+     - No error
+   * - chf_cache_protocol, one way
+     - 33,762
+     - 240,453
+     - 3 s
+     - No error
+   * - chf_cache_pipeline
+     - 211,657
+     - 989,401
+     - 109 s
+     - No error
+
+About two thirds of the pipeline model's run time is spent in the liveness
+check. Generating and compiling the three verifiers adds about 40 s. The
+message model was also run once with three ray slots and two slots
+(1,405,826 states, 290 s, no error). That run is not part of ``make model``
+because it is close to the time limit.
+
+5 Rules decided by the models
+=============================
+
+The rules below are the ones the models had to fix to run. Each holds in both
+models where both contain it, and the RTL and its testbench can use them as
+written. The source names the architecture section that states the rule, or
+the counterexample of section 6 that forced it.
+
+.. list-table:: Rules decided by the models
+   :header-rows: 1
+   :widths: 6 76 18
+
+   * - No.
+     - Rule
+     - Source
+   * - 1
+     - A lookup is resolved in this order. A valid tag for its slot is a hit,
+       and a hit on an error line ends the ray with a memory-error status.
+       Otherwise a live MSHR for the slot takes the ray into its waiter mask
+       (a merge). Otherwise the lookup is a primary miss. A poisoned MSHR
+       never matches.
+     - Section 5
+   * - 2
+     - A primary miss allocates a free MSHR that is not reserved. A ray whose
+       pass group carries a reservation allocates exactly its reserved MSHR.
+       When no MSHR can be allocated, the ray joins the full-file mask and
+       parks.
+     - Section 4.2, decided
+   * - 3
+     - The victim is any way of the set that no live MSHR holds, valid or
+       not, and its tag is cleared in the allocation cycle. A poisoned MSHR
+       holds no way. The replacement order is free.
+     - Section 5, decided
+   * - 4
+     - When every way of the set is held by a live MSHR, a primary miss that
+       could otherwise allocate sets its waiter bit in one of those MSHRs,
+       parks and allocates nothing. That MSHR's free leaves its way to take.
+     - C4
+   * - 5
+     - The compare stage sees the tags and MSHRs as they are at the start of
+       the cycle, plus the free made by that cycle's last fill beat (tag
+       valid, MSHR no longer live). It does not see that cycle's allocation,
+       victim tag clear or merges.
+     - Section 5, decided
+   * - 6
+     - The allocation stage allocates from the MSHR state at the start of the
+       cycle, so an MSHR that frees in a cycle can be allocated from the next
+       cycle on.
+     - Decided
+   * - 7
+     - At most one MSHR is allocated per cycle, lane 0 first. A miss whose
+       slot equals the previous cycle's allocation merges into that MSHR.
+       Any further primary miss in the pass replays. Its sample stays
+       pending, and the ray parks only if another lane of the pass waits.
+     - Section 5, decided
+   * - 8
+     - A merge into an MSHR that frees in the same cycle sets the ray's bit in
+       that cycle's wake-up vector instead of a waiter bit.
+     - Section 5
+   * - 9
+     - A freed MSHR is reserved for one full-file waiter, picked from the mask
+       after that cycle's joins, so a ray that joins in the freeing cycle can
+       be picked. The picked ray is woken.
+     - C5
+   * - 10
+     - A fill beat writes its row only in a cycle in which no lane at the
+       bank stage reads its way, in any set. A beat that has yielded for one
+       cycle takes the next, and the lanes at the bank stage that read its
+       way replay.
+     - Section 5, wait decided
+   * - 11
+     - A beat is never written into a way before every lookup that compared
+       against the way's old tag has read the banks. With compare,
+       allocation and bank read in consecutive stages no counter is needed,
+       because the first beat cannot be written earlier than two cycles after
+       its allocation (one for the request, one through the fill FIFO), which
+       is the cycle of the last such read, and rule 10 then holds it off.
+       The pipeline model gives the same result with and without such a
+       counter. A bank read placed further from the compare needs one.
+     - Section 5, decided
+   * - 12
+     - The last beat writes its row, sets the tag valid and frees the MSHR in
+       one cycle. Its waiters, with the merges of rule 8, form that cycle's
+       wake-up vector.
+     - Section 5
+   * - 13
+     - An error response installs an error line in the MSHR's way, frees the
+       MSHR and wakes its waiters like a good fill.
+     - Section 5
+   * - 14
+     - An invalidate clears a valid tag of its slot and poisons a live MSHR
+       of its slot. Poisoning releases the way, clears the waiter mask and
+       wakes every waiter at once. An MSHR that is already poisoned is left
+       as it is.
+     - Section 5, decided
+   * - 15
+     - A poisoned MSHR stays allocated until its fill has fully returned on
+       its read ID. It drops every beat, writes no tag and wakes nobody, and
+       its free is then reserved for a full-file waiter like any other free.
+       A fresh MSHR for the same slot can be allocated meanwhile.
+     - C3
+   * - 16
+     - At a return, a pass with a waiting lane parks unless the ray's flag or
+       its bit in that cycle's wake-up vector is set, in which case the ray is
+       ready. A pass with a replayed lane and no waiting lane is ready. A pass
+       with every lane served ends the step. The flag is cleared at every
+       return.
+     - Section 4.1
+   * - 17
+     - A wake-up bit sets the flag of a ray in flight that is not returning,
+       makes a parked ray ready and is dropped for a ready or done ray. It
+       never names a free ray slot, because freeing clears the slot's waiter
+       bits first, and the models treat one as an error.
+     - Section 4.1, decided
+   * - 18
+     - Issuing a pass group clears the ray's full-file bit. A replay that
+       still finds the file full joins the mask again.
+     - C1
+   * - 19
+     - A reservation is granted at an MSHR free, carried by the ray's next
+       issued pass group (never one already in flight at the grant), and
+       either used by that group's primary miss or released when that group
+       returns. With rule 18 a freed ray slot never holds a reservation.
+     - Section 4.2, decided
+   * - 20
+     - A released reservation passes at once to another full-file waiter, if
+       there is one, and that ray is woken.
+     - C2
+   * - 21
+     - Freeing a ray slot clears its bit in every waiter mask and in the
+       full-file mask, and clears its flag.
+     - Section 4.1
+   * - 22
+     - Abort makes every parked ray ready. An aborted ray's next pass ends it
+       without a lookup. An aborted ray that is in flight at the abort returns
+       by rule 16, so it can park, and is then woken by its fill.
+     - Section 6, decided
+
+6 Counterexamples
+=================
+
+Each counterexample below is a failing trace against the rules of the
+Chiffonade-RTU architecture, found on the way to the rules of section 5. Each is to be driven by a directed
+top-level test that reproduces the trace and checks the rule that fixed it.
+Rays are A and B, slots s0 to s2, MSHRs M0 and M1.
+
+6.1 C1, reservation kept by a freed ray slot
+--------------------------------------------
+
+Message model, invariant "reservation owner can use it", 16 steps.
+
+1. A misses s0 and allocates M1. B misses s2 and allocates M0.
+2. s0 is invalidated, so M1 is poisoned and A is woken.
+3. A replays s0, finds no MSHR to allocate, joins the full-file mask and
+   parks.
+4. The abort makes A ready. A's final aborted pass issues and returns done,
+   and A is still in the full-file mask.
+5. M1's dropped fill returns and M1 is reserved for A.
+6. A's slot is freed. M1 stays reserved for a free slot, and no full-file
+   waiter can ever get it.
+
+Fixed by rule 18. The test aborts a job while one of its rays waits on a full
+MSHR file and checks that every MSHR is allocated again afterwards.
+
+6.2 C2, released reservation left idle
+--------------------------------------
+
+Message model, invariant "full-file waiters only while no MSHR is free", 19
+steps.
+
+1. A misses s0 and allocates M1, and s0 is invalidated, which poisons M1.
+   B misses s0 and allocates M0, and s0 is invalidated again, which poisons
+   M0.
+2. A and B replay s0, find no MSHR and join the full-file mask.
+3. M0's dropped fill returns and M0 is reserved for A.
+4. The abort makes A's next pass its last, and its return releases M0.
+5. M0 is free and unreserved while B waits in the mask.
+
+At three rays and two MSHRs the model deadlocks instead. After traffic stops,
+a ray is left in the full-file mask with both MSHRs free. Fixed by rule 20. The test fills every MSHR with poisoned fills, parks more rays than
+MSHRs in the full-file mask, aborts the job that holds the reservations and
+checks that every other waiter finishes.
+
+6.3 C3, poisoned MSHR freed at the invalidate
+---------------------------------------------
+
+Message model, unexpected message "fill response for a free MSHR", 5 steps.
+
+1. A misses s2 and allocates M1.
+2. s2 is invalidated, and M1 is freed as well as poisoned.
+3. M1's fill response arrives for a free MSHR.
+
+When the response is accepted instead, B's miss on the same slot after the
+invalidate is given M1, and the response of A's read fills B's fresh
+allocation with data from before the invalidate (invariant "no stale line
+installed", 8 steps). Fixed by rule 15. The test invalidates a slot while its
+fill is held in memory, misses the slot again at once, then releases the old
+response first and checks that the new ray reads the rewritten brick.
+
+6.4 C4, no victim way
+---------------------
+
+Message model with one way, unexpected state "primary miss with every way held
+by a live MSHR", 6 steps.
+
+1. A misses s0 and allocates M1, which takes the only way.
+2. B misses s2. M0 is free, but every way of the set is held, and the
+   architecture gives no outcome.
+
+Fixed by rule 4. The test misses nine bricks of one set with memory stalled,
+so that eight fills hold every way, and checks that the ninth ray waits and
+finishes once a way frees.
+
+6.5 C5, full-file join in the freeing cycle
+-------------------------------------------
+
+Pipeline model with one MSHR, deadlock, 11 cycles. With two MSHRs the same
+race fails the invariant "full-file waiters only while no MSHR is free" after
+11 cycles. There the ray is woken later, by another free or by its other lane,
+so only the single-MSHR case hangs.
+
+1. Cycles 1 to 3: A issues s0, misses and allocates the MSHR.
+2. Cycles 4 and 5: B issues s2 and misses. The beats for s0 arrive, and A
+   parks.
+3. Cycle 6: B finds the file full at the allocation stage and joins the
+   full-file mask, in the cycle in which the last beat frees the MSHR and
+   wakes A. The reservation is picked from the mask as it was at the start of
+   the cycle, which is empty.
+4. Cycles 7 to 11: B parks in the mask. A replays, hits and finishes. The
+   MSHR is free and unreserved, and B is never woken.
+
+Fixed by rule 9. The test sets the fill latency so that a full-file miss
+reaches the allocation stage in the cycle of another fill's last beat, and
+checks that the joining ray is reserved the freed MSHR.
+
+6.6 Plan faults found again
+---------------------------
+
+The models were also run with fixes from the design review taken out again,
+to show that they catch the original faults. The table gives the
+change, the property that failed and the length of the trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 30 22
+
+   * - Change
+     - Failed property
+     - Trace
+   * - A merge in the freeing cycle sets a waiter bit and is not added to the
+       wake-up vector (design review row R4)
+     - Parked ray has a waker
+     - Pipeline model, 8 cycles
+   * - A return ignores a wake-up of its own cycle (design review row R4)
+     - Parked ray has a waker
+     - Pipeline model, 6 cycles
+   * - No compare against the previous cycle's allocation (design review row R11)
+     - One live MSHR per slot
+     - Pipeline model, 4 cycles
+   * - Freeing a ray slot keeps its waiter bits (design review row R6)
+     - Waiter bits only for live rays
+     - Message model, 8 steps

@@ -1,0 +1,593 @@
+-- ============================================================================
+-- chf_cache_protocol.m : brick cache miss and wake-up protocol
+-- ============================================================================
+
+const
+  RAY_COUNT  : 2;
+  SLOT_COUNT : 3;
+  MSHR_COUNT : 2;
+  WAY_COUNT  : 2;
+
+type
+  ray_t  : scalarset(RAY_COUNT);
+  slot_t : scalarset(SLOT_COUNT);
+  mshr_t : scalarset(MSHR_COUNT);
+  way_t  : scalarset(WAY_COUNT);
+
+  ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED, RAY_DONE };
+  pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_ERROR, PASS_MISS, PASS_ABORT };
+  mshr_state_t : enum { MSHR_FREE, MSHR_LIVE, MSHR_POISONED };
+  resv_t       : enum { RESV_NONE, RESV_GRANTED, RESV_ISSUED };
+
+  ray_r : record
+    state   : ray_state_t;
+    pass    : pass_t;
+    pending : boolean;
+    slot    : slot_t;
+    flag    : boolean;
+    aborted : boolean;
+    full    : boolean;
+    resv    : resv_t;
+  end;
+
+  mshr_r : record
+    state    : mshr_state_t;
+    slot     : slot_t;
+    way      : way_t;
+    waiters  : array [ray_t] of boolean;
+    reserved : boolean;
+    owner    : ray_t;
+  end;
+
+  -- Read tracker entry of an MSHR's fill, with a ghost bit marking data read
+  -- before the slot was recycled.
+  fill_r : record
+    busy  : boolean;
+    stale : boolean;
+  end;
+
+  line_r : record
+    valid  : boolean;
+    slot   : slot_t;
+    failed : boolean;
+    stale  : boolean;
+  end;
+
+var
+  ray         : array [ray_t] of ray_r;
+  mshr        : array [mshr_t] of mshr_r;
+  fill        : array [mshr_t] of fill_r;
+  line        : array [way_t] of line_r;
+  abort_armed : boolean;
+  drain       : boolean;
+
+-- ============================================================================
+-- Queries
+-- ============================================================================
+
+function line_hit(s : slot_t) : boolean;
+begin
+  return exists w : way_t do line[w].valid & line[w].slot = s end;
+end;
+
+function mshr_match(s : slot_t) : boolean;
+begin
+  return exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].slot = s end;
+end;
+
+function way_held(w : way_t) : boolean;
+begin
+  return exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].way = w end;
+end;
+
+-- A ray that carries a reservation allocates only the MSHR reserved for it.
+function may_allocate(r : ray_t; m : mshr_t) : boolean;
+begin
+  if ray[r].resv = RESV_ISSUED then
+    return mshr[m].reserved & mshr[m].owner = r;
+  else
+    return mshr[m].state = MSHR_FREE & !mshr[m].reserved;
+  end;
+end;
+
+function any_full_waiter() : boolean;
+begin
+  return exists q : ray_t do ray[q].full end;
+end;
+
+function quiescent() : boolean;
+begin
+  return forall r : ray_t do ray[r].state = RAY_FREE end &
+         forall m : mshr_t do mshr[m].state = MSHR_FREE & !mshr[m].reserved end;
+end;
+
+-- ============================================================================
+-- Wake-up and reservation
+-- ============================================================================
+
+procedure wake(r : ray_t);
+begin
+  switch ray[r].state
+  case RAY_PARKED:
+    ray[r].state := RAY_READY;
+  case RAY_FLIGHT:
+    ray[r].flag := true;
+  case RAY_READY, RAY_DONE:
+  case RAY_FREE:
+    error "wake-up for a free ray slot";
+  end;
+end;
+
+procedure wake_waiters(m : mshr_t);
+begin
+  for r : ray_t do
+    if mshr[m].waiters[r] then
+      wake(r);
+      mshr[m].waiters[r] := false;
+    end;
+  end;
+end;
+
+procedure reserve(m : mshr_t; q : ray_t);
+begin
+  assert ray[q].full "reservation for a ray outside the full-file mask";
+  mshr[m].reserved := true;
+  mshr[m].owner    := q;
+  ray[q].full      := false;
+  ray[q].resv      := RESV_GRANTED;
+  wake(q);
+end;
+
+-- Release hands the MSHR straight to full-file waiter q when there is one.
+procedure release(r : ray_t; q : ray_t);
+begin
+  for m : mshr_t do
+    if mshr[m].reserved & mshr[m].owner = r then
+      assert mshr[m].state = MSHR_FREE "reserved MSHR in use";
+      mshr[m].reserved := false;
+      undefine mshr[m].owner;
+      if any_full_waiter() then
+        cover "reservation handed on" true;
+        reserve(m, q);
+      end;
+    end;
+  end;
+  ray[r].resv := RESV_NONE;
+end;
+
+procedure clear_line(w : way_t);
+begin
+  line[w].valid  := false;
+  undefine line[w].slot;
+  line[w].failed := false;
+  line[w].stale  := false;
+end;
+
+-- A poisoned MSHR drops its data and frees only now, because its read is
+-- still outstanding on the same tracker entry.
+procedure complete_fill(m : mshr_t; ok : boolean);
+begin
+  switch mshr[m].state
+  case MSHR_LIVE:
+    line[mshr[m].way].valid  := true;
+    line[mshr[m].way].slot   := mshr[m].slot;
+    line[mshr[m].way].failed := !ok;
+    line[mshr[m].way].stale  := fill[m].stale;
+    wake_waiters(m);
+  case MSHR_POISONED:
+  case MSHR_FREE:
+    error "fill response for a free MSHR";
+  end;
+  mshr[m].state := MSHR_FREE;
+  undefine mshr[m].slot;
+  undefine mshr[m].way;
+  fill[m].busy  := false;
+  fill[m].stale := false;
+end;
+
+-- ============================================================================
+-- Start state
+-- ============================================================================
+
+startstate
+begin
+  for r : ray_t do
+    ray[r].state   := RAY_FREE;
+    ray[r].pass    := PASS_LOOKUP;
+    ray[r].pending := false;
+    undefine ray[r].slot;
+    ray[r].flag    := false;
+    ray[r].aborted := false;
+    ray[r].full    := false;
+    ray[r].resv    := RESV_NONE;
+  end;
+  for m : mshr_t do
+    mshr[m].state    := MSHR_FREE;
+    undefine mshr[m].slot;
+    undefine mshr[m].way;
+    for r : ray_t do
+      mshr[m].waiters[r] := false;
+    end;
+    mshr[m].reserved := false;
+    undefine mshr[m].owner;
+    fill[m].busy     := false;
+    fill[m].stale    := false;
+  end;
+  for w : way_t do
+    clear_line(w);
+  end;
+  abort_armed := true;
+  drain       := false;
+end;
+
+-- ============================================================================
+-- Ray slots
+-- ============================================================================
+
+ruleset r : ray_t do
+
+  rule "admit"
+    ray[r].state = RAY_FREE & !drain
+  ==>
+  begin
+    ray[r].state   := RAY_READY;
+    ray[r].pending := false;
+    undefine ray[r].slot;
+    ray[r].aborted := false;
+  end;
+
+  rule "issue aborted"
+    ray[r].state = RAY_READY & ray[r].aborted
+  ==>
+  begin
+    ray[r].state := RAY_FLIGHT;
+    ray[r].pass  := PASS_ABORT;
+    ray[r].full  := false;
+    if ray[r].resv = RESV_GRANTED then
+      ray[r].resv := RESV_ISSUED;
+    end;
+  end;
+
+  ruleset s : slot_t do
+    rule "issue"
+      ray[r].state = RAY_READY & !ray[r].aborted &
+      (ray[r].pending -> ray[r].slot = s)
+    ==>
+    begin
+      ray[r].state   := RAY_FLIGHT;
+      ray[r].pass    := PASS_LOOKUP;
+      ray[r].pending := true;
+      ray[r].slot    := s;
+      ray[r].full    := false;
+      if ray[r].resv = RESV_GRANTED then
+        ray[r].resv := RESV_ISSUED;
+      end;
+    end;
+  end;
+
+  ruleset finish : boolean; q : ray_t do
+    rule "return"
+      ray[r].state = RAY_FLIGHT & ray[r].pass != PASS_LOOKUP &
+      (finish -> ray[r].pass = PASS_HIT) &
+      ((drain & ray[r].pass = PASS_HIT) -> finish) &
+      ((ray[r].resv = RESV_ISSUED & any_full_waiter()) -> (ray[q].full & q != r))
+    ==>
+    begin
+      switch ray[r].pass
+      case PASS_HIT:
+        ray[r].pending := false;
+        undefine ray[r].slot;
+        if finish then
+          ray[r].state := RAY_DONE;
+        else
+          ray[r].state := RAY_READY;
+        end;
+      case PASS_ERROR, PASS_ABORT:
+        ray[r].pending := false;
+        undefine ray[r].slot;
+        ray[r].state   := RAY_DONE;
+      case PASS_MISS:
+        if ray[r].flag then
+          cover "wake-up held over a return" true;
+          ray[r].state := RAY_READY;
+        else
+          ray[r].state := RAY_PARKED;
+        end;
+      end;
+      ray[r].flag := false;
+      ray[r].pass := PASS_LOOKUP;
+
+      if ray[r].resv = RESV_ISSUED then
+        release(r, q);
+      end;
+    end;
+  end;
+
+  rule "result written, slot freed"
+    ray[r].state = RAY_DONE
+  ==>
+  begin
+    for m : mshr_t do
+      mshr[m].waiters[r] := false;
+    end;
+    ray[r].full  := false;
+    ray[r].flag  := false;
+    ray[r].state := RAY_FREE;
+  end;
+
+end;
+
+-- ============================================================================
+-- Lookup
+-- ============================================================================
+
+ruleset r : ray_t do
+
+  ruleset w : way_t do
+    rule "lookup hit"
+      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
+      line[w].valid & line[w].slot = ray[r].slot
+    ==>
+    begin
+      if line[w].failed then
+        cover "error line hit" true;
+        ray[r].pass := PASS_ERROR;
+      else
+        assert !line[w].stale "stale data served after an invalidate";
+        ray[r].pass := PASS_HIT;
+      end;
+    end;
+  end;
+
+  ruleset m : mshr_t do
+    rule "lookup merge"
+      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
+      !line_hit(ray[r].slot) &
+      mshr[m].state = MSHR_LIVE & mshr[m].slot = ray[r].slot
+    ==>
+    begin
+      mshr[m].waiters[r] := true;
+      ray[r].pass := PASS_MISS;
+    end;
+
+    ruleset w : way_t do
+      rule "lookup primary miss"
+        ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
+        !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
+        may_allocate(r, m) & !way_held(w)
+      ==>
+      begin
+        assert !fill[m].busy "MSHR allocated with an earlier fill outstanding";
+        if ray[r].resv = RESV_ISSUED then
+          cover "reserved MSHR allocated" true;
+          mshr[m].reserved := false;
+          undefine mshr[m].owner;
+          ray[r].resv := RESV_NONE;
+        end;
+        clear_line(w);
+        mshr[m].state := MSHR_LIVE;
+        mshr[m].slot  := ray[r].slot;
+        mshr[m].way   := w;
+        mshr[m].waiters[r] := true;
+        fill[m].busy  := true;
+        fill[m].stale := false;
+        ray[r].pass   := PASS_MISS;
+      end;
+    end;
+  end;
+
+  rule "lookup full file"
+    ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
+    !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
+    !exists m : mshr_t do may_allocate(r, m) end
+  ==>
+  begin
+    assert ray[r].resv != RESV_ISSUED "reserved MSHR not found";
+    ray[r].full := true;
+    ray[r].pass := PASS_MISS;
+  end;
+
+  -- With every way of the set held by a live MSHR there is no victim. The
+  -- ray waits on one of those MSHRs, whose free leaves a way to take.
+  ruleset m : mshr_t do
+    rule "lookup with no victim way"
+      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
+      !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
+      (exists n : mshr_t do may_allocate(r, n) end) &
+      (forall w : way_t do way_held(w) end) &
+      mshr[m].state = MSHR_LIVE
+    ==>
+    begin
+      mshr[m].waiters[r] := true;
+      ray[r].pass := PASS_MISS;
+    end;
+  end;
+
+end;
+
+-- ============================================================================
+-- Fills
+-- ============================================================================
+
+ruleset m : mshr_t; ok : boolean do
+
+  rule "fill response"
+    fill[m].busy & !any_full_waiter()
+  ==>
+  begin
+    complete_fill(m, ok);
+  end;
+
+  ruleset q : ray_t do
+    rule "fill response, reserve for a full-file waiter"
+      fill[m].busy & ray[q].full
+    ==>
+    begin
+      complete_fill(m, ok);
+      reserve(m, q);
+    end;
+  end;
+
+end;
+
+-- ============================================================================
+-- Invalidate and abort
+-- ============================================================================
+
+ruleset s : slot_t do
+  rule "invalidate"
+    !drain
+  ==>
+  begin
+    for w : way_t do
+      if line[w].valid & line[w].slot = s then
+        clear_line(w);
+      end;
+    end;
+    for m : mshr_t do
+      if mshr[m].state = MSHR_LIVE & mshr[m].slot = s then
+        mshr[m].state := MSHR_POISONED;
+        undefine mshr[m].way;
+        fill[m].stale := true;
+        wake_waiters(m);
+      end;
+    end;
+  end;
+end;
+
+-- Traffic can stop at any time. After that only replays, final passes, fills
+-- and frees run, so a liveness check cannot be met by help from new traffic.
+rule "stop traffic"
+  !drain
+==>
+begin
+  drain := true;
+end;
+
+rule "resume traffic"
+  drain & quiescent()
+==>
+begin
+  drain := false;
+end;
+
+-- Abort is armed once per run, so that its global wake-up cannot hide a lost
+-- wake-up from the liveness checks.
+rule "abort"
+  abort_armed & !drain
+==>
+begin
+  for r : ray_t do
+    if ray[r].state != RAY_FREE then
+      ray[r].aborted := true;
+      if ray[r].state = RAY_PARKED then
+        cover "parked ray aborted" true;
+        wake(r);
+      end;
+    end;
+  end;
+  abort_armed := false;
+end;
+
+-- ============================================================================
+-- Ownership
+-- ============================================================================
+
+invariant "one way per slot"
+  forall a : way_t do forall b : way_t do
+    (a != b & line[a].valid & line[b].valid) -> line[a].slot != line[b].slot
+  end end;
+
+invariant "one live MSHR per slot"
+  forall a : mshr_t do forall b : mshr_t do
+    (a != b & mshr[a].state = MSHR_LIVE & mshr[b].state = MSHR_LIVE) ->
+      (mshr[a].slot != mshr[b].slot & mshr[a].way != mshr[b].way)
+  end end;
+
+invariant "never a valid line and a live MSHR for one slot"
+  forall m : mshr_t do forall w : way_t do
+    (mshr[m].state = MSHR_LIVE & line[w].valid) -> line[w].slot != mshr[m].slot
+  end end;
+
+invariant "way of a live MSHR holds no valid tag"
+  forall m : mshr_t do
+    mshr[m].state = MSHR_LIVE -> !line[mshr[m].way].valid
+  end;
+
+-- ============================================================================
+-- Data and order
+-- ============================================================================
+
+invariant "no stale line installed"
+  forall w : way_t do line[w].valid -> !line[w].stale end;
+
+invariant "allocated MSHR owns exactly one fill"
+  forall m : mshr_t do (mshr[m].state != MSHR_FREE) = fill[m].busy end;
+
+invariant "poisoned MSHR has no waiters"
+  forall m : mshr_t do forall r : ray_t do
+    mshr[m].state = MSHR_POISONED -> !mshr[m].waiters[r]
+  end end;
+
+-- ============================================================================
+-- Reachability
+-- ============================================================================
+
+cover "fresh MSHR beside a poisoned one for the same slot"
+  exists a : mshr_t do exists b : mshr_t do
+    mshr[a].state = MSHR_POISONED & mshr[b].state = MSHR_LIVE &
+    mshr[a].slot = mshr[b].slot
+  end end;
+
+-- Only a set with fewer ways than MSHRs can run out of victims.
+cover "primary miss waits for a way"
+  WAY_COUNT >= MSHR_COUNT |
+  exists r : ray_t do exists m : mshr_t do
+    mshr[m].state = MSHR_LIVE & mshr[m].waiters[r] & ray[r].pending &
+    ray[r].slot != mshr[m].slot
+  end end;
+
+cover "ray slot reused while its old fill is outstanding"
+  exists r : ray_t do exists m : mshr_t do
+    ray[r].state = RAY_READY & !ray[r].pending & fill[m].busy &
+    !mshr[m].waiters[r]
+  end end;
+
+-- ============================================================================
+-- Wake-up
+-- ============================================================================
+
+invariant "parked ray has a waker"
+  forall r : ray_t do
+    ray[r].state = RAY_PARKED ->
+      (ray[r].full |
+       exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].waiters[r] end)
+  end;
+
+invariant "full-file waiters only while no MSHR is free"
+  any_full_waiter() ->
+    forall m : mshr_t do mshr[m].state != MSHR_FREE | mshr[m].reserved end;
+
+invariant "reservation owner can use it"
+  forall m : mshr_t do
+    mshr[m].reserved ->
+      (mshr[m].state = MSHR_FREE & ray[mshr[m].owner].resv != RESV_NONE &
+       ray[mshr[m].owner].state != RAY_FREE)
+  end;
+
+invariant "waiter bits only for live rays"
+  forall m : mshr_t do forall r : ray_t do
+    (mshr[m].waiters[r] | ray[r].full) -> ray[r].state != RAY_FREE
+  end end;
+
+ruleset r : ray_t do
+  liveness "parked ray is woken"     ray[r].state != RAY_PARKED;
+  liveness "ray in flight returns"   ray[r].state != RAY_FLIGHT;
+end;
+
+ruleset m : mshr_t do
+  liveness "MSHR frees"              mshr[m].state = MSHR_FREE;
+  liveness "reservation is released" !mshr[m].reserved;
+end;
+
+liveness "unit drains" quiescent();
