@@ -42,7 +42,7 @@ package chf_pkg;
       jobs: 4,
       reads: 32,
       pass_fifo_depth: 32,
-      ray_buffer: 16,
+      ray_buffer: 64,
       smooth_blend: 1'b1,
       statistics: 1'b1
   };
@@ -62,7 +62,7 @@ package chf_pkg;
       jobs: 4,
       reads: 32,
       pass_fifo_depth: 32,
-      ray_buffer: 16,
+      ray_buffer: 64,
       smooth_blend: 1'b0,
       statistics: 1'b0
   };
@@ -82,7 +82,7 @@ package chf_pkg;
       jobs: 4,
       reads: 32,
       pass_fifo_depth: 32,
-      ray_buffer: 16,
+      ray_buffer: 32,
       smooth_blend: 1'b1,
       statistics: 1'b1
   };

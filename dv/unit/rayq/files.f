@@ -1,0 +1,1 @@
+dv/unit/rayq/tb_rayq.sv

@@ -1,0 +1,294 @@
+// ============================================================================
+// chf_rayq_admit.sv : ray admission, list checks and the free list
+// ============================================================================
+
+module chf_rayq_admit
+  import chf_pkg::*;
+#(
+    parameter chf_cfg_t    CFG    = CHF_CFG,
+    parameter int unsigned RAY_W  = 224,
+    parameter int unsigned LIST_W = 72
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           head_valid_i,
+    input  job_t                           head_job_i,
+    input  logic                           head_ray_error_i,
+    input  logic                           head_list_error_i,
+    output logic                           pop_o,
+    output logic                           read_o,
+    input  logic          [     RAY_W-1:0] ray_data_i,
+    input  logic          [    LIST_W-1:0] list_data_i,
+    input  job_t                           admit_job_i,
+    input  logic                           admit_open_i,
+    input  logic                           admit_discard_i,
+    input  epoch_t                         admit_epoch_i,
+    input  logic          [          31:0] admit_index_i,
+    output logic                           admit_take_o,
+    output logic                           admit_busy_o,
+    input  epoch_params_t [MAX_EPOCHS-1:0] params_i,
+    input  logic                           slot_free_valid_i,
+    input  slot_t                          slot_free_i,
+    input  logic          [  CFG.rays-1:0] slot_is_free_i,
+    output logic                           admit_valid_o,
+    output admit_t                         admit_o,
+    output issue_t                         record_o,
+    output logic                           bad_list_o
+);
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+
+  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned SLOT_BITS = $clog2(RAYS);
+
+  // Stage latencies
+  localparam int unsigned ADMIT_READ_LATENCY = RAM_READ_LATENCY;
+  localparam int unsigned ADMIT_SIDE_LATENCY = RAM_READ_LATENCY;
+  localparam int unsigned ADMIT_CHECK_LATENCY = 1;
+  localparam int unsigned ADMIT_LATENCY = ADMIT_READ_LATENCY + ADMIT_CHECK_LATENCY;
+
+  typedef struct packed {
+    slot_t       slot;
+    job_t        job;
+    epoch_t      epoch;
+    logic [31:0] index;
+    logic        ray_error;
+    logic        list_error;
+  } admit_side_t;
+
+  if (RAYS < 2 || RAYS > MAX_RAYS || (1 << SLOT_BITS) != RAYS) begin : g_rays_check
+    $error("chf_rayq_admit: rays must be a power of two from 2 to %0d", MAX_RAYS);
+  end
+
+  if (ADMIT_SIDE_LATENCY != ADMIT_READ_LATENCY) begin : g_latency_check
+    $error("chf_rayq_admit: side band and buffer read are not aligned");
+  end
+
+  if (RAY_W != 7 * 32 || LIST_W != 9 * 8) begin : g_width_check
+    $error("chf_rayq_admit: buffer holds ray words 0-6 and list bytes 0-8");
+  end
+
+  // ==========================================================================
+  // Free list
+  // ==========================================================================
+
+  // Slots are handed out in order after reset, then from the queue of freed slots
+  logic  [       SLOT_BITS:0] fresh_q;
+  logic                       fresh;
+  logic                       queue_valid;
+  slot_t                      queue_slot;
+  logic                       queue_pop;
+  logic                       queue_ready;
+  slot_t                      next_slot;
+  logic                       slot_ready;
+  logic  [$clog2(RAYS+1)-1:0] queue_count;
+
+  assign fresh      = fresh_q != (SLOT_BITS + 1)'(RAYS);
+  assign slot_ready = fresh || queue_valid;
+  assign next_slot  = fresh ? slot_t'(fresh_q) : queue_slot;
+
+  chf_fifo #(
+      .T    (slot_t),
+      .DEPTH(RAYS)
+  ) u_free_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (slot_free_valid_i),
+      .in_ready_o (queue_ready),
+      .in_data_i  (slot_free_i),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_slot),
+      .count_o    (queue_count)
+  );
+
+  // ==========================================================================
+  // Head selection
+  // ==========================================================================
+
+  logic        match;
+  logic        take;
+  logic        drop;
+  admit_side_t side_in;
+  logic        read_valid;
+  admit_side_t read_side;
+
+  assign match     = head_valid_i && head_job_i == admit_job_i;
+  assign take      = match && admit_open_i && slot_ready;
+  assign drop      = match && admit_discard_i;
+  assign pop_o     = take || drop;
+  assign read_o    = take;
+  assign queue_pop = take && !fresh;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (take && fresh) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    side_in            = '0;
+    side_in.slot       = next_slot;
+    side_in.job        = admit_job_i;
+    side_in.epoch      = admit_epoch_i;
+    side_in.index      = admit_index_i;
+    side_in.ray_error  = head_ray_error_i;
+    side_in.list_error = head_list_error_i;
+  end
+
+  chf_delay #(
+      .T      (admit_side_t),
+      .LATENCY(ADMIT_SIDE_LATENCY)
+  ) u_side_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(take),
+      .data_i (side_in),
+      .valid_o(read_valid),
+      .data_o (read_side)
+  );
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  ray_record_t       ray;
+  cand_list_t        list;
+  logic        [4:0] inst_count;
+  logic              count_bad;
+  logic              index_bad;
+  logic              empty;
+  logic              finish;
+  ray_status_e       status;
+  issue_t            record;
+
+  assign ray        = ray_record_t'({32'b0, ray_data_i});
+  assign list       = cand_list_t'({184'b0, list_data_i});
+  assign inst_count = params_i[read_side.epoch].scalars.inst_count;
+  assign count_bad  = list.count > 8'(CANDS);
+  assign empty      = ray.tmin >= ray.tmax;
+
+  always_comb begin
+    index_bad = 1'b0;
+    for (int c = 0; c < CANDS; c++) begin
+      if (8'(c) < list.count && list.index[c] >= 8'(inst_count)) index_bad = 1'b1;
+    end
+  end
+
+  // A failed ray record outranks a failed list, which outranks the checks
+  always_comb begin
+    finish = 1'b1;
+    if (read_side.ray_error || read_side.list_error) status = RAY_MEM_ERROR;
+    else if (count_bad || index_bad) status = RAY_BAD_LIST;
+    else if (empty) status = RAY_EMPTY;
+    else begin
+      status = RAY_LIT;
+      finish = 1'b0;
+    end
+  end
+
+  always_comb begin
+    record                    = '0;
+    record.side.kind          = finish ? PASS_FINISH : PASS_STEP;
+    record.side.slot          = read_side.slot;
+    record.side.epoch         = read_side.epoch;
+    record.side.first_step    = 1'b1;
+    record.side.t             = read_side.ray_error ? '0 : ray.tmin;
+    record.side.tmax          = ray.tmax;
+    record.side.group_first   = 1'b1;
+    record.side.group_last    = 1'b1;
+    record.side.finish_status = finish ? status : '0;
+    record.origin_x           = ray.origin_x;
+    record.origin_y           = ray.origin_y;
+    record.origin_z           = ray.origin_z;
+    record.dir_x              = ray.dir_x;
+    record.dir_y              = ray.dir_y;
+    record.dir_z              = ray.dir_z;
+    record.count              = finish ? '0 : list.count[3:0];
+    for (int c = 0; c < CANDS; c++) record.inst[c] = list.index[c][INST_W-1:0];
+  end
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_valid_o <= 1'b0;
+      bad_list_o    <= 1'b0;
+    end else begin
+      admit_valid_o <= read_valid;
+      bad_list_o    <= read_valid && status == RAY_BAD_LIST;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    admit_o.slot  <= read_side.slot;
+    admit_o.job   <= read_side.job;
+    admit_o.epoch <= read_side.epoch;
+    admit_o.index <= read_side.index;
+    record_o      <= record;
+  end
+
+  // Rays between the head pop and the admission report
+  logic [$clog2(ADMIT_LATENCY+2)-1:0] in_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_pipe_q <= '0;
+    end else begin
+      in_pipe_q <= in_pipe_q + $bits(in_pipe_q)'(take) - $bits(in_pipe_q)'(admit_valid_o);
+    end
+  end
+
+  assign admit_take_o = take;
+  assign admit_busy_o = take || in_pipe_q != '0;
+
+  logic unused_admit;
+  assign unused_admit = ^{ray.id, ray.reserved, list.reserved, queue_ready, queue_count};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [RAYS-1:0] listed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q <= '1;
+    end else begin
+      if (slot_free_valid_i) listed_q[slot_free_i[SLOT_BITS-1:0]] <= 1'b1;
+      if (take) listed_q[next_slot[SLOT_BITS-1:0]] <= 1'b0;
+    end
+  end
+
+  a_free_list_holds_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(take && !(listed_q[next_slot[SLOT_BITS-1:0]] && slot_is_free_i[next_slot[SLOT_BITS-1:0]])));
+
+  a_free_push_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(slot_free_valid_i && listed_q[slot_free_i[SLOT_BITS-1:0]]));
+
+
+  a_pipe_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_pipe_q <= $bits(
+      in_pipe_q
+  )'(ADMIT_LATENCY));
+
+  a_take_or_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take && drop));
+
+  a_free_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_free_valid_i |-> queue_ready);
+
+  a_epoch_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid |-> params_i[read_side.epoch].live);
+`endif
+
+endmodule
