@@ -71,3 +71,34 @@ model:
 
 clean:
 	rm -rf build
+
+# ============================================================================
+# Synthesis and layout
+# ============================================================================
+
+SYN_HOME  := $(CURDIR)/build/syn
+SYN_CORES := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
+UNIT      ?=
+
+ORFS       = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES)
+SYN_TIMING = RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing run
+PNR_CHECK  = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff run
+
+.PHONY: synth synth-unit pnr flow-check
+
+flow-check:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "syn: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
+
+synth: flow-check
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/full/config.mk synth
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/full/config.mk $(SYN_TIMING)
+
+synth-unit: flow-check
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<chf_unit>"; exit 1; }
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=$(UNIT) CHF_BUILD=$(BUILD) synth
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=$(UNIT) CHF_BUILD=$(BUILD) $(SYN_TIMING)
+
+pnr: flow-check
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk finish
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk $(PNR_CHECK)
