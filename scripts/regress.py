@@ -25,6 +25,8 @@ def read_list(path, default):
 
 
 def compile_bench(name, build, files, top, jobs):
+    if build == "script":
+        return "script", None
     mdir = BUILD / "sim" / name / build
     log = BUILD / "log" / name / build / "compile.log"
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -56,12 +58,15 @@ def compile_bench(name, build, files, top, jobs):
     return mdir / top, None
 
 
-def run_bench(binary, seed, plusargs, log, timeout):
+def run_bench(binary, seed, plusargs, log, timeout, post=None):
     log.parent.mkdir(parents=True, exist_ok=True)
-    command = [
-        str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-        f"+seed={seed}", *plusargs,
-    ]
+    if binary == "script":
+        command = ["bash", *plusargs]
+    else:
+        command = [
+            str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+            f"+seed={seed}", *plusargs,
+        ]
     try:
         with log.open("w") as out:
             result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -76,15 +81,34 @@ def run_bench(binary, seed, plusargs, log, timeout):
             return f"output contains {marker}"
     if not any(line.strip() == "TEST PASSED" for line in lines):
         return "no TEST PASSED line"
+    if post:
+        # A check that reads the run's output files, such as a result dump
+        try:
+            result = subprocess.run(["bash", "-c", post], capture_output=True, text=True,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "post check time-out"
+        with log.open("a") as out:
+            out.write(result.stdout + result.stderr)
+        lines = result.stdout.splitlines()
+        for line in lines:
+            if line.startswith(("METRIC", "TARGET")):
+                print(line, flush=True)
+        if result.returncode != 0 or "TEST PASSED" not in [line.strip() for line in lines]:
+            return "post check failed"
     return None
 
 
 def unit_plan(name):
     directory = Path("dv") / "unit" / name
+    if (directory / "run").is_file():
+        log = BUILD / "log" / name / "script" / "run.log"
+        return [(name, "script", None, None, [("1", [str(directory / "run")], log, None)])]
     builds = read_list(directory / "builds", ["full"])
     seeds = read_list(directory / "seeds", ["1"])
     return [(name, build, directory / "files.f", f"tb_{name}",
-             [(seed, [], BUILD / "log" / name / build / f"seed{seed}.log") for seed in seeds])
+             [(seed, [], BUILD / "log" / name / build / f"seed{seed}.log", None)
+              for seed in seeds])
             for build in builds]
 
 
@@ -92,9 +116,15 @@ def top_plan(builds, tests):
     directory = Path("dv") / "top"
     plan = []
     for build in builds:
-        runs = [(seed, [f"+test={test}", *extra],
-                 BUILD / "log" / "top" / build / f"{test}_seed{seed}.log")
-                for test, seed, extra in tests]
+        runs = []
+        for test, seed, extra, only, post in tests:
+            if only and build not in only:
+                continue
+            log = BUILD / "log" / "top" / build / f"{test}_seed{seed}_{len(runs)}.log"
+            if post:
+                post = post.replace("{build}", build)
+            runs.append((seed, [f"+test={test}", *[arg.replace("{build}", build) for arg in extra]],
+                         log, post))
         plan.append(("top", build, directory / "files.f", "tb_chf_top", runs))
     return plan
 
@@ -102,10 +132,13 @@ def top_plan(builds, tests):
 def top_tests():
     tests = []
     for line in read_list(Path("dv") / "top" / "tests.list", []):
+        line, _, post = line.partition("|")
         fields = line.split()
         if len(fields) < 2:
             raise SystemExit(f"dv/top/tests.list: bad line '{line}'")
-        tests.append((fields[0], fields[1], fields[2:]))
+        only = [field[1:] for field in fields[2:] if field.startswith("@")]
+        extra = [field for field in fields[2:] if not field.startswith("@")]
+        tests.append((fields[0], fields[1], extra, only, post.strip() or None))
     return tests
 
 
@@ -137,15 +170,15 @@ def execute(plan, jobs, timeout):
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for (name, build, files, top, runs), (binary, problem) in zip(plan, binaries):
             print(f"BUILD {name} {build}", flush=True)
-            for seed, plusargs, log in runs:
-                test = plusargs[0].split("=", 1)[1] if plusargs else "-"
+            for seed, plusargs, log, post in runs:
+                test = plusargs[0].split("=", 1)[1] if plusargs and plusargs[0].startswith("+test=") else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
                 reason = known.get((name, build, test)) or known.get((name, "*", test))
                 if binary is None:
                     futures.append((label, log, None, problem, reason))
                 else:
                     futures.append((label, log, pool.submit(run_bench, binary, seed,
-                                                            plusargs, log, timeout),
+                                                            plusargs, log, timeout, post),
                                     None, reason))
         for label, log, future, problem, reason in futures:
             if future is not None:
@@ -186,7 +219,7 @@ def main():
         plan = unit_plan(args.unit)
     elif args.top or args.perf:
         test = "perf" if args.perf else args.top
-        plan = top_plan([args.build], [(test, args.seed, extra)])
+        plan = top_plan([args.build], [(test, args.seed, extra, [], None)])
     else:
         plan = []
         for directory in sorted((Path("dv") / "unit").glob("*/")):
