@@ -231,8 +231,10 @@ reference count are both zero.
 ``chf_mem`` serves five read sources (descriptors, rays, lists, brick fills,
 indirection fills) and two write sources (results, job status). A read
 request gives a 32-byte aligned address, a beat count of 1 to 32 and a tag.
-Its beats return in address order, each with the tag, its beat number,
-``last`` and ``error``. A source requests a read only when it has room for
+Its beats return with the tag, the beat number, ``last`` and ``error``. Beats
+of one AXI burst return in order, but the bursts of a request that
+``chf_mem`` split may return in any order, and ``last`` marks the
+highest-numbered beat. A source requests a read only when it has room for
 every beat, so every source except brick fills holds ``rd_beat_ready`` high.
 Bursts are split at 4 KB and at 16 beats by ``chf_mem``. A write request is
 one 8-byte aligned address, 64 bits of data and 8 byte strobes. Responses

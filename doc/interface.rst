@@ -1,6 +1,6 @@
-=====================================
+======================================
 Chiffonade-RTU interface specification
-=====================================
+======================================
 
 1 Overview
 ==========
@@ -29,18 +29,18 @@ response structs (``chf_pkg::axi_req_t``, ``axi_resp_t``, ``axil_req_t`` and
 
 The following table lists the top-level ports.
 
-============== ========= =============== ==========================================
-Port           Direction Type            Description
-============== ========= =============== ==========================================
-``clk_i``      in        logic           Clock, 400 MHz target
-``rst_ni``     in        logic           Asynchronous reset, active low
-``axil_req_i`` in        ``axil_req_t``  AXI4-Lite requests (AW, W, B ready, AR, R ready)
-``axil_resp_o`` out      ``axil_resp_t`` AXI4-Lite responses
-``axi_req_o``  out       ``axi_req_t``   AXI4 master requests
-``axi_resp_i`` in        ``axi_resp_t``  AXI4 master responses
-``irq_o``      out       logic           Interrupt, level, high while any enabled
-                                         IRQ_STATUS bit is set
-============== ========= =============== ==========================================
+=============== ========= =============== ==========================================
+Port            Direction Type            Description
+=============== ========= =============== ==========================================
+``clk_i``       in        logic           Clock, 400 MHz target
+``rst_ni``      in        logic           Asynchronous reset, active low
+``axil_req_i``  in        ``axil_req_t``  AXI4-Lite requests (AW, W, B ready, AR, R ready)
+``axil_resp_o`` out       ``axil_resp_t`` AXI4-Lite responses
+``axi_req_o``   out       ``axi_req_t``   AXI4 master requests
+``axi_resp_i``  in        ``axi_resp_t``  AXI4 master responses
+``irq_o``       out       logic           Interrupt, level, high while any enabled
+                                          IRQ_STATUS bit is set
+=============== ========= =============== ==========================================
 
 The reset is synchronized on deassertion inside the unit. After reset every
 register holds its reset value, no epoch is committed, every ray slot is free
@@ -71,12 +71,15 @@ these rules, which a testbench may check.
 2.2 AXI4-Lite slave
 -------------------
 
-The slave has a 32-bit address, of which bits 11:2 select a register, and
-32-bit data. It accepts one read and one write at a time. A write takes effect
-when both AW and W have been accepted. WSTRB is ignored (every write is a full
+The slave has a 32-bit address, of which bits 11:2 select a register (the map
+repeats every 4 KB), and 32-bit data. It accepts one read and one write at a
+time. A write takes effect when both AW and W have been accepted, and its
+effects are visible to a read whose AR is accepted after BVALID rises.
+Register bits that this section does not define read as 0. WSTRB is ignored (every write is a full
 word). Unmapped addresses, writes to read-only registers and refused writes
-(section 3.4) answer SLVERR and change nothing. Reads of write-only registers
-return 0 with OKAY.
+(section 3.3) answer SLVERR and change nothing. Every refused or unmapped
+write sets ERROR_STATUS bit 9. A read of an unmapped offset answers SLVERR
+and returns 0. Reads of write-only registers return 0 with OKAY.
 
 3 Registers
 ===========
@@ -88,46 +91,47 @@ The following table gives every register. Offsets are bytes from the base of
 the slave. Access RW is read-write, RO read-only, WO write-only and RW1C
 read with write-one-to-clear.
 
-======== ================= ====== ======== =============================================
-Offset   Name              Access Reset    Content
-======== ================= ====== ======== =============================================
+======== ================= ====== ========== =============================================
+Offset   Name              Access Reset      Content
+======== ================= ====== ========== =============================================
 0x000    ID                RO     0x43484631 Identification ("CHF1")
-0x004    CONFIG            RO     build    [8:0] rays, [12:9] sampler lanes, [16:13] cache ways,
-                                           [21:17] MSHRs, [24:22] epoch slots,
-                                           [25] smooth blending, [26] statistics
-0x008    CONTROL           RW     0        [0] ENABLE, fetch jobs from the ring
-0x00C    STATUS            RO     0x1      [0] IDLE, [1] STAGING_BUSY, [2] COMMIT_PENDING
-0x010    RING_BASE         RW     0        Job ring byte address, bits 4:0 ignored
-0x014    RING_SIZE         RW     0        [4:0] log2 of ring entries, 0 to 16
-0x018    RING_TAIL         RW     0        [15:0] index of the next free ring entry
-0x01C    RING_HEAD         RO     0        [15:0] index of the oldest job not completed
-0x020    ATLAS_BASE        RW     0        Brick atlas byte address, bits 8:0 ignored,
-                                           changed only while STATUS.IDLE is set
-0x024    COMMIT            WO     \-       Write any value to commit the staging bank
-0x028    EPOCH_CURRENT     RO     0        [7:0] sequence number of the newest committed epoch
-0x02C    EPOCH_RETIRED     RO     0        [7:0] sequence number of the last retired epoch,
-                                           [8] VALID, set at the first retirement
-0x030    ABORT             WO     \-       [15:0] ring index of the job to abort
-0x034    ERROR_STATUS      RW1C   0        Sticky error bits, table in section 8
-0x038    IRQ_STATUS        RW1C   0        [0] JOB_DONE, [1] EPOCH_RETIRED, [2] ERROR
-0x03C    IRQ_ENABLE        RW     0        Enables for IRQ_STATUS bits 2:0
-0x040    K                 RW     0        [15:0] penumbra factor k, u8.8
-0x044    EPSILON           RW     0        [15:0] epsilon, u0.16
-0x048    STEP_LIMIT        RW     0        [15:0] step limit
-0x04C    STEP_SCALE        RW     0        [15:0] step scale, u1.15
-0x050    BLEND_RADIUS      RW     0        Smooth-blend radius r, u15.16 (0 disables)
-0x054    BLEND_FACTOR      RW     0        Smooth-blend factor q = 1/(4r), u15.16
-0x058    IND_BASE          RW     0        Indirection table byte address, bit 0 ignored
-0x05C    INST_COUNT        RW     0        [4:0] number of instances, 0 to 16
-                                           (a larger value is stored as 16)
-0x060    IND_INVAL_BASE    RW     0        First byte address of the indirection range to
-                                           invalidate, bits 4:0 ignored
-0x064    IND_INVAL_LINES   RW     0        [15:0] number of 32-byte lines in that range
-0x080    INVAL[0..15]      RW     0        [14:0] atlas slot, [31] VALID
-0x100    STAT[0..13]       RO     0        Statistics counters, table in section 3.5
-0x13C    STAT_CLEAR        WO     \-       Write any value to clear every counter
-0x400    INSTANCE[0..15]   RW     0        Instance records, 16 words each (section 5.6)
-======== ================= ====== ======== =============================================
+0x004    CONFIG            RO     build      [8:0] rays, [12:9] sampler lanes, [16:13] cache ways,
+                                             [21:17] MSHRs, [24:22] epoch slots,
+                                             [25] smooth blending, [26] statistics
+0x008    CONTROL           RW     0          [0] ENABLE, fetch jobs from the ring
+0x00C    STATUS            RO     0x1        [0] IDLE, [1] STAGING_BUSY, [2] COMMIT_PENDING
+0x010    RING_BASE         RW     0          Job ring byte address, bits 4:0 ignored
+0x014    RING_SIZE         RW     0          [4:0] log2 of ring entries, 0 to 16 (larger
+                                             values act as 16)
+0x018    RING_TAIL         RW     0          [15:0] index of the next free ring entry
+0x01C    RING_HEAD         RO     0          [15:0] index of the oldest job not completed
+0x020    ATLAS_BASE        RW     0          Brick atlas byte address, bits 8:0 ignored,
+                                             changed only while STATUS.IDLE is set
+0x024    COMMIT            WO     \-         Write any value to commit the staging bank
+0x028    EPOCH_CURRENT     RO     0          [7:0] sequence number of the newest committed epoch
+0x02C    EPOCH_RETIRED     RO     0          [7:0] sequence number of the last retired epoch,
+                                             [8] VALID, set at the first retirement
+0x030    ABORT             WO     \-         [15:0] ring index of the job to abort
+0x034    ERROR_STATUS      RW1C   0          Sticky error bits, table in section 8
+0x038    IRQ_STATUS        RW1C   0          [0] JOB_DONE, [1] EPOCH_RETIRED, [2] ERROR
+0x03C    IRQ_ENABLE        RW     0          Enables for IRQ_STATUS bits 2:0
+0x040    K                 RW     0          [15:0] penumbra factor k, u8.8
+0x044    EPSILON           RW     0          [15:0] epsilon, u0.16
+0x048    STEP_LIMIT        RW     0          [15:0] step limit
+0x04C    STEP_SCALE        RW     0          [15:0] step scale, u1.15
+0x050    BLEND_RADIUS      RW     0          Smooth-blend radius r, u15.16 (0 disables)
+0x054    BLEND_FACTOR      RW     0          Smooth-blend factor q = 1/(4r), u15.16
+0x058    IND_BASE          RW     0          Indirection table byte address, bit 0 ignored
+0x05C    INST_COUNT        RW     0          [4:0] number of instances, 0 to 16
+                                             (17 to 31 in these bits is stored as 16)
+0x060    IND_INVAL_BASE    RW     0          First byte address of the indirection range to
+                                             invalidate, bits 4:0 ignored
+0x064    IND_INVAL_LINES   RW     0          [15:0] number of 32-byte lines in that range
+0x080    INVAL[0..15]      RW     0          [14:0] atlas slot, [31] VALID
+0x100    STAT[0..13]       RO     0          Statistics counters, table in section 3.5
+0x13C    STAT_CLEAR        WO     \-         Write any value to clear every counter
+0x400    INSTANCE[0..15]   RW     0          Instance records, 16 words each (section 4.6)
+======== ================= ====== ========== =============================================
 
 The staging bank is the group of registers from K to INSTANCE, apart from the
 statistics. Its content becomes an epoch at COMMIT.
@@ -182,7 +186,10 @@ epoch is looked up among the live slots.
   admits no ray, and sets ERROR_STATUS bit 8.
 
 After reset EPOCH_CURRENT is 0 and no slot is live, so the first COMMIT
-creates epoch 1 and a job naming epoch 0 fails.
+creates epoch 1 and a job naming epoch 0 fails. A job must name an epoch no
+later than EPOCH_CURRENT + 1 at the time it is posted. A job for a later
+epoch can hold the fetched-job slots while every epoch slot stays live, and
+the unit then stops making progress.
 
 Every ray of a bound job uses that epoch's parameters, instance records and
 indirection table from admission to result, whatever commits happen meanwhile.
@@ -210,7 +217,7 @@ line that is in flight, so a later ray reads the new content from memory.
 ---------
 
 A write to ABORT names a ring index. If the job at that index is in flight,
-its remaining rays are not admitted, every parked ray is woken, and each of
+its remaining rays are not admitted, its parked rays are woken, and each of
 its admitted rays finishes at its next pass through the pipeline with status
 ABORTED. If the job has not yet been fetched, the abort is remembered (one
 entry, a later ABORT replaces it) and the job fails at fetch with status
@@ -218,7 +225,9 @@ ABORTED, admitting no ray. An ABORT naming a completed job has no effect.
 The job completes with status ABORTED when the results of its admitted rays
 have been written. Which rays finish normally and which are aborted is
 decided by timing, so the order is free, but every admitted ray has exactly
-one result. ABORT is never refused, also while STAGING_BUSY is set.
+one result. A ray that already failed at admission keeps its own status.
+ABORT is never refused, also while STAGING_BUSY is set. An ABORT that arrives
+after the job's status write has been issued does not change its code.
 
 3.5 Statistics
 --------------
@@ -357,9 +366,9 @@ Code Name       Reason                       Visibility         Exit t
 2    STEP_LIMIT step count reached the limit from the aperture  t after the step
 3    EMPTY      tmin >= tmax                 255                tmin
 4    BAD_LIST   bad candidate list           0                  tmin
-5    MEM_ERROR  read error on its ray, list, 0                  t when it stopped
-                or a brick or indirection               (0 if the ray
-                line that it used                       record failed)
+5    MEM_ERROR  read error on its ray, list, 0                  t when it stopped,
+                or a brick or indirection                       0 if the ray
+                line that it used                               record failed
 6    ABORTED    its job was aborted          0                  t when it stopped
 ==== ========== ============================ ================== =================
 
@@ -378,20 +387,20 @@ An entry is read with its whole 32-byte line (16 entries).
 
 Instance n occupies the 16 words at 0x400 + 64 * n of the register space.
 
-==== ========================================================================
-Word Content
-==== ========================================================================
-0-2  World box minimum x, y, z, s15.16
-3-5  World box maximum x, y, z, s15.16
-6    Brick margin, u15.16
-7    [15:0] indirection offset in entries, [31:16] distance scale, u4.12
-8    [15:0] m00, [31:16] m01 (transform coefficients, s5.10)
-9    [15:0] m02, [31:16] m10
-10   [15:0] m11, [31:16] m12
-11   [15:0] m20, [31:16] m21
-12   [15:0] m22, [18:16] log2 grid x, [21:19] log2 grid y, [24:22] log2 grid z
+===== ========================================================================
+Word  Content
+===== ========================================================================
+0-2   World box minimum x, y, z, s15.16
+3-5   World box maximum x, y, z, s15.16
+6     Brick margin, u15.16
+7     [15:0] indirection offset in entries, [31:16] distance scale, u4.12
+8     [15:0] m00, [31:16] m01 (transform coefficients, s5.10)
+9     [15:0] m02, [31:16] m10
+10    [15:0] m11, [31:16] m12
+11    [15:0] m20, [31:16] m21
+12    [15:0] m22, [18:16] log2 grid x, [21:19] log2 grid y, [24:22] log2 grid z
 13-15 Translation x, y, z, s15.16
-==== ========================================================================
+===== ========================================================================
 
 The grid of an instance is 2^Lx by 2^Ly by 2^Lz bricks, L from 0 to 7, and
 one grid unit is one brick. The box must contain the instance's geometry, and
@@ -424,6 +433,8 @@ free ray slots (256 in the full build). A ray is admitted under its job's
 epoch. At admission the list is checked (section 4.3) and tmin is compared
 with tmax. A ray that fails either check, or whose ray record or list read
 answered an error, finishes without a step, with the status of section 4.4.
+When several apply, a ray record read error wins over a list read error,
+which wins over BAD_LIST, which wins over EMPTY.
 
 5.2 Steps
 ---------

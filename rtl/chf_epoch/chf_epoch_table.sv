@@ -25,7 +25,7 @@ module chf_epoch_table
   localparam int unsigned WIDTH = $bits(view_t);
 
   logic [ADDRESS_W-1:0] address;
-  logic [ WIDTH-1:0] read_bits;
+  logic [WIDTH-1:0] read_bits;
 
   // Epoch slot in the upper bits, instance in the lower
   always_comb begin

@@ -1,0 +1,1 @@
+dv/unit/epoch/tb_epoch.sv

@@ -1,0 +1,641 @@
+// ============================================================================
+// tb_epoch.sv : epoch slot testbench with a ray queue model
+// ============================================================================
+
+module tb_epoch;
+  import chf_pkg::*;
+
+  localparam chf_cfg_t CFG = CHF_CFG;
+  localparam int unsigned SLOTS = CFG.epoch_slots;
+  localparam int unsigned CYCLES = 200_000;
+  localparam int unsigned RING_LOG2 = 3;
+  localparam int unsigned RING_ENTRIES = 1 << RING_LOG2;
+  localparam int unsigned MAX_ACTIVE_JOBS = CFG.jobs;
+  localparam int unsigned RETIRE_BOUND = 2 * MAX_EPOCHS;
+  localparam int unsigned TAKE_BOUND = 2;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic                           clk;
+  logic                           rst_n;
+  staging_t                       staging;
+  logic                           commit;
+  logic                           staging_busy;
+  logic                           commit_pending;
+  seq_t                           current_seq;
+  logic                           retire_valid;
+  seq_t                           retire_seq;
+  epoch_params_t [MAX_EPOCHS-1:0] params;
+  logic          [           4:0] ring_log2;
+  logic          [          15:0] ring_tail;
+  logic          [          15:0] fetch_ptr;
+  logic                           job_fetched;
+  seq_t                           lookup_seq;
+  epoch_state_e                   lookup_state;
+  epoch_t                         lookup_slot;
+  logic                           ray_admit;
+  epoch_t                         ray_admit_epoch;
+  logic                           ray_free;
+  epoch_t                         ray_free_epoch;
+  logic                           job_ref;
+  epoch_t                         job_ref_epoch;
+  logic                           job_unref;
+  epoch_t                         job_unref_epoch;
+  logic                           token_request;
+  epoch_t                         token_epoch;
+  logic                           token_done_valid;
+  token_done_t                    token_done;
+  inst_t                          box_index;
+  inst_record_t                   box_record;
+  inst_t                          xform_index;
+  inst_record_t                   xform_record;
+  inst_t                          cache_index;
+  inval_entry_t                   cache_inval;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  chf_epoch #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .staging_i           (staging),
+      .commit_i            (commit),
+      .staging_busy_o      (staging_busy),
+      .commit_pending_o    (commit_pending),
+      .current_seq_o       (current_seq),
+      .retire_valid_o      (retire_valid),
+      .retire_seq_o        (retire_seq),
+      .params_o            (params),
+      .ring_log2_i         (ring_log2),
+      .ring_tail_i         (ring_tail),
+      .fetch_ptr_i         (fetch_ptr),
+      .job_fetched_i       (job_fetched),
+      .lookup_seq_i        (lookup_seq),
+      .lookup_state_o      (lookup_state),
+      .lookup_slot_o       (lookup_slot),
+      .ray_admit_i         (ray_admit),
+      .ray_admit_epoch_i   (ray_admit_epoch),
+      .ray_free_i          (ray_free),
+      .ray_free_epoch_i    (ray_free_epoch),
+      .job_ref_i           (job_ref),
+      .job_ref_epoch_i     (job_ref_epoch),
+      .job_unref_i         (job_unref),
+      .job_unref_epoch_i   (job_unref_epoch),
+      .token_request_o     (token_request),
+      .token_epoch_o       (token_epoch),
+      .token_done_valid_i  (token_done_valid),
+      .token_done_i        (token_done),
+      .box_token_index_i   (box_index),
+      .box_token_record_o  (box_record),
+      .xform_token_index_i (xform_index),
+      .xform_token_record_o(xform_record),
+      .cache_token_index_i (cache_index),
+      .cache_token_inval_o (cache_inval)
+  );
+
+  int unsigned errors;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 20) $display("ERROR at %0t: %s", $time, message);
+  endtask
+
+  // ==========================================================================
+  // Epoch model
+  // ==========================================================================
+
+  // One entry per committed epoch, by sequence number modulo 256
+  typedef struct {
+    bit       live;
+    bit       superseded;
+    bit       tokens;
+    int       slot;
+    int       refs;
+    longint   need_fetched;
+    int       eligible_cycles;
+    scalars_t scalars;
+  } epoch_model_t;
+
+  epoch_model_t epoch_model        [       256];
+  int           current;
+  bit           commit_outstanding;
+  scalars_t     commit_scalars;
+  int           free_cycles;
+  bit           slot_used          [MAX_EPOCHS];
+  bit           slot_used_previous [MAX_EPOCHS];
+  bit           eligible_previous  [       256];
+  longint       fetched_total;
+  longint       posted_total;
+  longint       posted_previous;
+  int unsigned  retirements;
+  int unsigned  pending_commits;
+  int unsigned  commits_done;
+  int unsigned  two_ready;
+  int           retired_order      [         $];
+
+  function automatic int age(int seq);
+    return (current - seq) & 255;
+  endfunction
+
+  function automatic int lowest_free();
+    for (int s = 0; s < SLOTS; s++) if (!slot_used_previous[s]) return s;
+    return -1;
+  endfunction
+
+  function automatic epoch_state_e expected_state(int seq, output int slot);
+    slot = 0;
+    if (epoch_model[seq].live) begin
+      slot = epoch_model[seq].slot;
+      return EPOCH_LIVE;
+    end
+    if (((seq - current) & 255) >= 1 && ((seq - current) & 255) <= 127) return EPOCH_FUTURE;
+    return EPOCH_RETIRED;
+  endfunction
+
+  function automatic bit any_slot_free();
+    for (int s = 0; s < SLOTS; s++) if (!slot_used[s]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int slot_count_up(int slot);
+    return int'(ray_admit && ray_admit_epoch == epoch_t'(slot)) +
+        int'(job_ref && job_ref_epoch == epoch_t'(slot));
+  endfunction
+
+  // Each edge checks the cycle that it ends, then applies that cycle's inputs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int slot;
+      epoch_state_e state;
+      int oldest_age;
+      int eligible_count;
+
+      // Retirement reported in this cycle was decided in the previous one
+      if (retire_valid) begin
+        oldest_age = -1;
+        for (int seq = 0; seq < 256; seq++) begin
+          if (eligible_previous[seq] && age(seq) > oldest_age) oldest_age = age(seq);
+        end
+        if (!eligible_previous[retire_seq]) begin
+          fail($sformatf("epoch %0d retired while not eligible", retire_seq));
+        end else if (age(int'(retire_seq)) != oldest_age) begin
+          fail($sformatf("epoch %0d retired ahead of an older eligible epoch", retire_seq));
+        end
+        epoch_model[retire_seq].live = 1'b0;
+        slot_used[epoch_model[retire_seq].slot] = 1'b0;
+        retirements++;
+        retired_order.push_back(int'(retire_seq));
+      end
+
+      // A commit takes its slot
+      if (token_request) begin
+        int expected_slot;
+        int seq;
+        expected_slot = lowest_free();
+        seq = (current + 1) & 255;
+        if (!commit_outstanding) fail("token request without a commit");
+        if (int'(token_epoch) != expected_slot) begin
+          fail($sformatf("commit took slot %0d, expected %0d", token_epoch, expected_slot));
+        end
+        for (int other = 0; other < 256; other++) begin
+          if (epoch_model[other].live && !epoch_model[other].superseded) begin
+            epoch_model[other].superseded   = 1'b1;
+            epoch_model[other].need_fetched = posted_previous;
+          end
+        end
+        epoch_model[seq] = '{
+            live: 1'b1,
+            superseded: 1'b0,
+            tokens: 1'b1,
+            slot: int'(token_epoch),
+            refs: 0,
+            need_fetched: 0,
+            eligible_cycles: 0,
+            scalars: commit_scalars
+        };
+        slot_used[token_epoch] = 1'b1;
+        current = seq;
+        commit_outstanding = 1'b0;
+        commits_done++;
+      end
+
+      // Outputs of this cycle
+      state = expected_state(int'(lookup_seq), slot);
+      if (lookup_state !== state) begin
+        fail($sformatf(
+             "lookup of %0d gave %s, expected %s", lookup_seq, lookup_state.name(), state.name()));
+      end else if (state == EPOCH_LIVE && int'(lookup_slot) != slot) begin
+        fail($sformatf("lookup of %0d gave slot %0d, expected %0d", lookup_seq, lookup_slot, slot));
+      end
+      if (int'(current_seq) != current) fail("EPOCH_CURRENT differs");
+      if (commit_pending !== commit_outstanding) fail("commit pending flag differs");
+      begin
+        bit busy;
+        busy = commit_outstanding;
+        for (int seq = 0; seq < 256; seq++)
+        busy |= epoch_model[seq].live && epoch_model[seq].tokens;
+        if (staging_busy !== busy)
+          fail($sformatf("staging busy %0b, expected %0b", staging_busy, busy));
+      end
+      for (int s = 0; s < MAX_EPOCHS; s++) begin
+        if (s >= SLOTS) begin
+          if (params[s] !== '0) fail($sformatf("params of absent slot %0d not zero", s));
+        end else if (params[s].live !== slot_used[s]) begin
+          fail($sformatf("params[%0d].live differs", s));
+        end
+      end
+      for (int seq = 0; seq < 256; seq++) begin
+        if (epoch_model[seq].live) begin
+          slot = epoch_model[seq].slot;
+          if (int'(params[slot].seq) != seq || params[slot].scalars !== epoch_model[seq].scalars) begin
+            fail($sformatf("params[%0d] differ from epoch %0d", slot, seq));
+          end
+        end
+      end
+      if (box_record !== staging.inst[box_index]) fail("box token record differs");
+      if (xform_record !== staging.inst[xform_index]) fail("transform token record differs");
+      if (cache_inval !== staging.inval[cache_index]) fail("invalidate entry differs");
+
+      // A pending commit takes a freed slot promptly
+      if (commit_outstanding && any_slot_free()) begin
+        free_cycles++;
+        if (free_cycles > TAKE_BOUND) fail("pending commit did not take a free slot");
+      end else begin
+        free_cycles = 0;
+      end
+
+      // Eligibility for a retirement reported next cycle
+      eligible_count = 0;
+      for (int seq = 0; seq < 256; seq++) begin
+        eligible_previous[seq] = epoch_model[seq].live && epoch_model[seq].superseded &&
+            !epoch_model[seq].tokens && epoch_model[seq].refs == 0 &&
+            fetched_total >= epoch_model[seq].need_fetched &&
+            slot_count_up(epoch_model[seq].slot) == 0;
+        if (eligible_previous[seq]) begin
+          eligible_count++;
+          epoch_model[seq].eligible_cycles++;
+          if (epoch_model[seq].eligible_cycles > RETIRE_BOUND) begin
+            fail($sformatf("epoch %0d eligible but not retired", seq));
+          end
+        end else begin
+          epoch_model[seq].eligible_cycles = 0;
+        end
+      end
+      if (eligible_count > 1) two_ready++;
+      slot_used_previous = slot_used;
+      posted_previous = posted_total;
+
+      // Inputs of this cycle
+      if (commit) begin
+        if (staging_busy) fail("testbench committed while busy");
+        commit_outstanding = 1'b1;
+        commit_scalars = staging.scalars;
+        if (!any_slot_free()) pending_commits++;
+      end
+      for (int seq = 0; seq < 256; seq++) begin
+        if (epoch_model[seq].live) begin
+          slot = epoch_model[seq].slot;
+          epoch_model[seq].refs += slot_count_up(slot);
+          epoch_model[seq].refs -= int'(ray_free && ray_free_epoch == epoch_t'(slot));
+          epoch_model[seq].refs -= int'(job_unref && job_unref_epoch == epoch_t'(slot));
+          if (token_done_valid && token_done.last && token_done.epoch == epoch_t'(slot)) begin
+            epoch_model[seq].tokens = 1'b0;
+          end
+        end
+      end
+      if (job_fetched) fetched_total++;
+    end
+  end
+
+  // ==========================================================================
+  // Ray queue model
+  // ==========================================================================
+
+  typedef enum int {
+    JOB_WAITING,
+    JOB_ADMITTING
+  } job_state_e;
+
+  typedef struct {
+    job_state_e state;
+    int         seq;
+    int         slot;
+    int         rays_left;
+  } tb_job_t;
+
+  int       posted_seq     [$];
+  tb_job_t  jobs           [$];
+  int       ray_epochs     [$];
+  int       token_next;
+  int       token_slot;
+  bit       tokens_running;
+  int       commit_gap;
+
+  // Staging writes land on a clock edge, as register writes do
+  logic     staging_write;
+  staging_t staging_next;
+
+  function automatic staging_t random_staging();
+    logic [$bits(staging_t)+31:0] bits;
+    for (int i = 0; i < $bits(staging_t); i += 32) bits[i+:32] = $urandom;
+    return staging_t'(bits[$bits(staging_t)-1:0]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (staging_write) staging <= staging_next;
+  end
+
+  // A new job names the current epoch, the next one, or an older one
+  function automatic int pick_seq();
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 60) return current;
+    if (pick < 85) return (current + 1) & 255;
+    if (pick < 95) return (current - $urandom_range(1, 5)) & 255;
+    return (current - $urandom_range(6, 127)) & 255;
+  endfunction
+
+  // Pulses last one cycle, from one falling edge to the next
+  task automatic start_cycle();
+    @(negedge clk);
+    commit        = 1'b0;
+    job_fetched   = 1'b0;
+    ray_admit     = 1'b0;
+    ray_free      = 1'b0;
+    job_ref       = 1'b0;
+    job_unref     = 1'b0;
+    staging_write = 1'b0;
+    box_index     = inst_t'($urandom);
+    xform_index   = inst_t'($urandom);
+    cache_index   = inst_t'($urandom);
+    lookup_seq    = 8'($urandom);
+  endtask
+
+  task automatic post_job(input int seq);
+    posted_seq.push_back(seq);
+    ring_tail = (ring_tail + 16'd1) & 16'(RING_ENTRIES - 1);
+    posted_total++;
+  endtask
+
+  // Fetch the oldest posted job, binding it at once when its epoch is live
+  task automatic fetch_job(input int rays);
+    tb_job_t job;
+    job.seq       = posted_seq.pop_front();
+    job.rays_left = rays;
+    job_fetched   = 1'b1;
+    lookup_seq    = 8'(job.seq);
+    #1;
+    if (lookup_state == EPOCH_LIVE) begin
+      job.state     = JOB_ADMITTING;
+      job.slot      = int'(lookup_slot);
+      job_ref       = 1'b1;
+      job_ref_epoch = lookup_slot;
+      jobs.push_back(job);
+    end else if (lookup_state == EPOCH_FUTURE) begin
+      job.state = JOB_WAITING;
+      jobs.push_back(job);
+    end
+  endtask
+
+  // Bind the oldest waiting job once its epoch is live
+  task automatic bind_waiting();
+    foreach (jobs[i]) begin
+      if (jobs[i].state == JOB_WAITING) begin
+        lookup_seq = 8'(jobs[i].seq);
+        #1;
+        if (lookup_state == EPOCH_LIVE) begin
+          jobs[i].state = JOB_ADMITTING;
+          jobs[i].slot  = int'(lookup_slot);
+          job_ref       = 1'b1;
+          job_ref_epoch = lookup_slot;
+        end
+        break;
+      end
+    end
+  endtask
+
+  // Admit a ray of the oldest admitting job, or end its admission
+  task automatic admit_step();
+    foreach (jobs[i]) begin
+      if (jobs[i].state == JOB_ADMITTING) begin
+        if (jobs[i].rays_left > 0) begin
+          // Rays in flight never exceed the ray slots
+          if (ray_epochs.size() >= CFG.rays) break;
+          ray_admit       = 1'b1;
+          ray_admit_epoch = epoch_t'(jobs[i].slot);
+          ray_epochs.push_back(jobs[i].slot);
+          jobs[i].rays_left--;
+        end else begin
+          job_unref       = 1'b1;
+          job_unref_epoch = epoch_t'(jobs[i].slot);
+          jobs.delete(i);
+        end
+        break;
+      end
+    end
+  endtask
+
+  task automatic free_ray(input int index);
+    ray_free       = 1'b1;
+    ray_free_epoch = epoch_t'(ray_epochs[index]);
+    ray_epochs.delete(index);
+  endtask
+
+  task automatic random_cycle();
+    start_cycle();
+    if (posted_seq.size() < RING_ENTRIES - 1 && $urandom_range(0, 9) == 0) post_job(pick_seq());
+    if (posted_seq.size() > 0 && jobs.size() < MAX_ACTIVE_JOBS && $urandom_range(0, 5) == 0) begin
+      fetch_job($urandom_range(0, 12));
+    end else begin
+      bind_waiting();
+    end
+    if ($urandom_range(0, 2) != 0) admit_step();
+    if (ray_epochs.size() > 0 && $urandom_range(0, 2) == 0) begin
+      free_ray($urandom_range(0, ray_epochs.size() - 1));
+    end
+
+    // Commit or write the staging bank while it is free
+    if (commit_gap > 0) commit_gap--;
+    if (!staging_busy && !commit_outstanding && commit_gap == 0 && $urandom_range(0, 15) == 0) begin
+      commit     = 1'b1;
+      commit_gap = $urandom_range(0, 30);
+    end else if (!staging_busy && !commit_outstanding && $urandom_range(0, 3) == 0) begin
+      staging_write = 1'b1;
+      staging_next  = random_staging();
+    end
+  endtask
+
+  task automatic commit_and_wait();
+    start_cycle();
+    commit = 1'b1;
+    start_cycle();
+    while (staging_busy) start_cycle();
+  endtask
+
+  // Tokens of the newest commit come back one every cycle or two
+  always @(negedge clk or negedge rst_n) begin
+    token_done_valid <= 1'b0;
+    if (!rst_n) begin
+      tokens_running = 1'b0;
+    end else if (token_request) begin
+      tokens_running = 1'b1;
+      token_next     = 0;
+      token_slot     = int'(token_epoch);
+    end else if (tokens_running && $urandom_range(0, 1) == 0) begin
+      token_done_valid <= 1'b1;
+      token_done.epoch <= epoch_t'(token_slot);
+      token_done.index <= inst_t'(token_next);
+      token_done.last  <= token_next == INSTANCES - 1;
+      token_next++;
+      if (token_next == INSTANCES) tokens_running = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+
+  // A job binds to a superseded epoch in the cycle that epoch loses its last
+  // reference, so the bind must hold off the retirement
+  task automatic bind_while_retiring();
+    int seq;
+    commit_and_wait();
+    seq = current;
+    start_cycle();
+    post_job(seq);
+    start_cycle();
+    fetch_job(1);
+    start_cycle();
+    admit_step();
+    start_cycle();
+    admit_step();
+    commit_and_wait();
+    start_cycle();
+    post_job(seq);
+    start_cycle();
+    free_ray(ray_epochs.size() - 1);
+    start_cycle();
+    fetch_job(0);
+    repeat (4) start_cycle();
+    if (!epoch_model[seq].live) fail("epoch retired although a job bound to it");
+    start_cycle();
+    admit_step();
+    repeat (4) start_cycle();
+    if (epoch_model[seq].live) fail("epoch did not retire after its last job ended");
+  endtask
+
+  // Two superseded epochs lose their last references in one cycle
+  task automatic two_retire_together();
+    int older;
+    int younger;
+    commit_and_wait();
+    older = current;
+    start_cycle();
+    post_job(older);
+    start_cycle();
+    fetch_job(1);
+    start_cycle();
+    admit_step();
+    start_cycle();
+    admit_step();
+    commit_and_wait();
+    younger = current;
+    start_cycle();
+    post_job(younger);
+    start_cycle();
+    fetch_job(0);
+    commit_and_wait();
+    start_cycle();
+    free_ray(ray_epochs.size() - 1);
+    admit_step();
+    repeat (6) start_cycle();
+    if (epoch_model[older].live || epoch_model[younger].live) fail("epochs did not retire");
+    if (retired_order.size() < 2 || retired_order[$] != younger || retired_order[$-1] != older) begin
+      fail("two retirements in one cycle were not reported older first");
+    end
+  endtask
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_ptr <= '0;
+    end else if (job_fetched) begin
+      fetch_ptr <= (fetch_ptr + 16'd1) & 16'(RING_ENTRIES - 1);
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    errors             = 0;
+    current            = 0;
+    commit_outstanding = 1'b0;
+    free_cycles        = 0;
+    fetched_total      = 0;
+    posted_total       = 0;
+    posted_previous    = 0;
+    retirements        = 0;
+    pending_commits    = 0;
+    commits_done       = 0;
+    two_ready          = 0;
+    token_next         = 0;
+    token_slot         = 0;
+    commit_gap         = 0;
+    foreach (epoch_model[i]) epoch_model[i] = '{default: 0, scalars: '0};
+    foreach (slot_used[i]) slot_used[i] = 1'b0;
+    foreach (slot_used_previous[i]) slot_used_previous[i] = 1'b0;
+    foreach (eligible_previous[i]) eligible_previous[i] = 1'b0;
+
+    commit          = 1'b0;
+    job_fetched     = 1'b0;
+    ray_admit       = 1'b0;
+    ray_admit_epoch = '0;
+    ray_free        = 1'b0;
+    ray_free_epoch  = '0;
+    job_ref         = 1'b0;
+    job_ref_epoch   = '0;
+    job_unref       = 1'b0;
+    job_unref_epoch = '0;
+    lookup_seq      = '0;
+    box_index       = '0;
+    xform_index     = '0;
+    cache_index     = '0;
+    ring_log2       = 5'(RING_LOG2);
+    ring_tail       = '0;
+    staging_write   = 1'b0;
+    staging         = random_staging();
+    rst_n           = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    bind_while_retiring();
+    if (SLOTS >= 3) two_retire_together();
+    for (int cycle = 0; cycle < CYCLES; cycle++) random_cycle();
+    start_cycle();
+
+    $display("commits %0d (pending %0d), retirements %0d, cycles with two eligible %0d",
+             commits_done, pending_commits, retirements, two_ready);
+    if (commits_done < 100 || pending_commits < 10 || retirements < 50) begin
+      fail("too little traffic to cover commits, pending commits and retirements");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb_epoch failed");
+    end
+    $finish;
+  end
+
+endmodule

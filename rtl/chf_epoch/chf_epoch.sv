@@ -1,0 +1,443 @@
+// ============================================================================
+// chf_epoch.sv : epoch slots, reference counts and commit
+// ============================================================================
+
+module chf_epoch
+  import chf_pkg::*;
+#(
+    parameter chf_cfg_t CFG = CHF_CFG
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input staging_t staging_i,
+    input logic commit_i,
+    output logic staging_busy_o,
+    output logic commit_pending_o,
+    output seq_t current_seq_o,
+    output logic retire_valid_o,
+    output seq_t retire_seq_o,
+    output epoch_params_t [MAX_EPOCHS-1:0] params_o,
+    input logic [4:0] ring_log2_i,
+    input logic [15:0] ring_tail_i,
+    input logic [15:0] fetch_ptr_i,
+    input logic job_fetched_i,
+    input seq_t lookup_seq_i,
+    output epoch_state_e lookup_state_o,
+    output epoch_t lookup_slot_o,
+    input logic ray_admit_i,
+    input epoch_t ray_admit_epoch_i,
+    input logic ray_free_i,
+    input epoch_t ray_free_epoch_i,
+    input logic job_ref_i,
+    input epoch_t job_ref_epoch_i,
+    input logic job_unref_i,
+    input epoch_t job_unref_epoch_i,
+    output logic token_request_o,
+    output epoch_t token_epoch_o,
+    input logic token_done_valid_i,
+    input token_done_t token_done_i,
+    input inst_t box_token_index_i,
+    output inst_record_t box_token_record_o,
+    input inst_t xform_token_index_i,
+    output inst_record_t xform_token_record_o,
+    input inst_t cache_token_index_i,
+    output inval_entry_t cache_token_inval_o
+);
+
+  localparam int unsigned SLOTS = CFG.epoch_slots;
+  localparam int unsigned COUNT_W = $clog2(CFG.rays + CFG.jobs + 1);
+  localparam int unsigned FUTURE_WINDOW = 128;
+
+  localparam int unsigned SLOT_INDEX_W = SLOTS > 1 ? $clog2(SLOTS) : 1;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [15:0] ring_count_t;
+  typedef logic [SLOT_INDEX_W-1:0] slot_index_t;
+
+  // Builds with fewer slots drop the high epoch bits, which the range
+  // assertions check to be zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_index_t slot_of(epoch_t epoch);
+    return slot_index_t'(epoch);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic ring_count_t ring_mask(logic [4:0] log2);
+    if (log2 >= 5'd16) return 16'hFFFF;
+    return 16'((17'd1 << log2) - 17'd1);
+  endfunction
+
+  if (SLOTS < 1 || SLOTS > MAX_EPOCHS) begin : g_slots_check
+    $error("chf_epoch: epoch_slots must be 1 to %0d", MAX_EPOCHS);
+  end
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  logic        [SLOTS-1:0] live_q;
+  logic        [SLOTS-1:0] superseded_q;
+  logic        [SLOTS-1:0] tokens_busy_q;
+  seq_t                    seq_q           [SLOTS];
+  scalars_t                scalars_q       [SLOTS];
+  count_t                  refcount_q      [SLOTS];
+  ring_count_t             unfetched_q     [SLOTS];
+  logic                    pending_q;
+  seq_t                    current_q;
+  logic                    token_request_q;
+  epoch_t                  token_epoch_q;
+  logic                    retire_valid_q;
+  seq_t                    retire_seq_q;
+
+  // ==========================================================================
+  // Commit
+  // ==========================================================================
+
+  logic                    any_free;
+  epoch_t                  free_index;
+  logic                    take;
+  seq_t                    next_seq;
+  ring_count_t             posted;
+  ring_count_t             snapshot;
+
+  // Lowest free slot
+  always_comb begin
+    any_free   = 1'b0;
+    free_index = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (!live_q[s]) begin
+        any_free   = 1'b1;
+        free_index = epoch_t'(s);
+      end
+    end
+  end
+
+  assign take     = any_free && (pending_q || commit_i);
+  assign next_seq = current_q + seq_t'(1);
+
+  // A fetch in the snapshot cycle is still counted in posted, so it is taken off here
+  assign posted   = (ring_tail_i - fetch_ptr_i) & ring_mask(ring_log2_i);
+  assign snapshot = (job_fetched_i && posted != '0) ? posted - ring_count_t'(1) : posted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q       <= 1'b0;
+      current_q       <= '0;
+      token_request_q <= 1'b0;
+      token_epoch_q   <= '0;
+    end else begin
+      if (take) begin
+        pending_q <= 1'b0;
+        current_q <= next_seq;
+      end else if (commit_i) begin
+        pending_q <= 1'b1;
+      end
+      token_request_q <= take;
+      if (take) token_epoch_q <= free_index;
+    end
+  end
+
+  // ==========================================================================
+  // Reference counts
+  // ==========================================================================
+
+  logic [SLOTS-1:0][1:0] count_up;
+  logic [SLOTS-1:0][1:0] count_down;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_count_events
+    assign count_up[s] = 2'(ray_admit_i && ray_admit_epoch_i == epoch_t'(s)) +
+        2'(job_ref_i && job_ref_epoch_i == epoch_t'(s));
+    assign count_down[s] = 2'(ray_free_i && ray_free_epoch_i == epoch_t'(s)) +
+        2'(job_unref_i && job_unref_epoch_i == epoch_t'(s));
+  end
+
+  // ==========================================================================
+  // Retirement
+  // ==========================================================================
+
+  logic        [SLOTS-1:0] retire_ready;
+  logic        [SLOTS-1:0] retire_pick;
+  logic                    retire_any;
+  epoch_t                  retire_index;
+  slot_index_t             retire_slot;
+  seq_t                    retire_age;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_retire_ready
+    assign retire_ready[s] = live_q[s] && superseded_q[s] && !tokens_busy_q[s] &&
+        unfetched_q[s] == '0 && refcount_q[s] == '0 && count_up[s] == '0;
+  end
+
+  // Oldest first when two are ready in one cycle
+  always_comb begin
+    retire_any   = 1'b0;
+    retire_index = '0;
+    retire_age   = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (retire_ready[s] && (!retire_any || seq_t'(current_q - seq_q[s]) > retire_age)) begin
+        retire_any   = 1'b1;
+        retire_index = epoch_t'(s);
+        retire_age   = current_q - seq_q[s];
+      end
+    end
+  end
+
+  assign retire_slot = slot_of(retire_index);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_retire_pick
+    assign retire_pick[s] = retire_any && retire_index == epoch_t'(s);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+      retire_seq_q   <= '0;
+    end else begin
+      retire_valid_q <= retire_any;
+      if (retire_any) retire_seq_q <= seq_q[retire_slot];
+    end
+  end
+
+  // ==========================================================================
+  // Slot update
+  // ==========================================================================
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic take_slot;
+    logic supersede;
+    logic tokens_finished;
+
+    assign take_slot = take && free_index == epoch_t'(s);
+    assign supersede = take && live_q[s] && !superseded_q[s];
+    assign tokens_finished = token_done_valid_i && token_done_i.last &&
+        token_done_i.epoch == epoch_t'(s);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q[s]        <= 1'b0;
+        superseded_q[s]  <= 1'b0;
+        tokens_busy_q[s] <= 1'b0;
+        seq_q[s]         <= '0;
+        refcount_q[s]    <= '0;
+        unfetched_q[s]   <= '0;
+      end else begin
+        if (take_slot) begin
+          live_q[s]        <= 1'b1;
+          superseded_q[s]  <= 1'b0;
+          tokens_busy_q[s] <= 1'b1;
+          seq_q[s]         <= next_seq;
+        end else if (retire_pick[s]) begin
+          live_q[s]       <= 1'b0;
+          superseded_q[s] <= 1'b0;
+        end else if (supersede) begin
+          superseded_q[s] <= 1'b1;
+        end
+
+        if (tokens_finished) tokens_busy_q[s] <= 1'b0;
+
+        if (supersede) begin
+          unfetched_q[s] <= snapshot;
+        end else if (superseded_q[s] && job_fetched_i && unfetched_q[s] != '0) begin
+          unfetched_q[s] <= unfetched_q[s] - ring_count_t'(1);
+        end
+
+        refcount_q[s] <= refcount_q[s] + count_t'(count_up[s]) - count_t'(count_down[s]);
+      end
+    end
+
+    // Scalars are reset so that no unknown reaches a unit reading a free slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scalars_q[s] <= '0;
+      end else if (take_slot) begin
+        scalars_q[s] <= staging_i.scalars;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+
+  logic   lookup_hit;
+  epoch_t lookup_index;
+  seq_t   lookup_distance;
+
+  always_comb begin
+    lookup_hit   = 1'b0;
+    lookup_index = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (live_q[s] && seq_q[s] == lookup_seq_i) begin
+        lookup_hit   = 1'b1;
+        lookup_index = epoch_t'(s);
+      end
+    end
+  end
+
+  assign lookup_distance = lookup_seq_i - current_q;
+
+  always_comb begin
+    if (lookup_hit) begin
+      lookup_state_o = EPOCH_LIVE;
+    end else if (lookup_distance != '0 && lookup_distance < seq_t'(FUTURE_WINDOW)) begin
+      lookup_state_o = EPOCH_FUTURE;
+    end else begin
+      lookup_state_o = EPOCH_RETIRED;
+    end
+  end
+
+  assign lookup_slot_o = lookup_index;
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    params_o = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      params_o[s].live    = live_q[s];
+      params_o[s].seq     = seq_q[s];
+      params_o[s].scalars = scalars_q[s];
+    end
+  end
+
+  assign staging_busy_o       = pending_q || (tokens_busy_q != '0);
+  assign commit_pending_o     = pending_q;
+  assign current_seq_o        = current_q;
+  assign retire_valid_o       = retire_valid_q;
+  assign retire_seq_o         = retire_seq_q;
+  assign token_request_o      = token_request_q;
+  assign token_epoch_o        = token_epoch_q;
+
+  // The staging bank cannot change while tokens are in flight
+  assign box_token_record_o   = staging_i.inst[box_token_index_i];
+  assign xform_token_record_o = staging_i.inst[xform_token_index_i];
+  assign cache_token_inval_o  = staging_i.inval[cache_token_index_i];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Commit handshake with the register file
+  a_commit_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_i && staging_busy_o))
+  else $error("chf_epoch: COMMIT accepted while the staging bank is busy");
+
+  a_busy_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |=> staging_busy_o)
+  else $error("chf_epoch: staging bank not busy after a commit");
+
+  // Slot numbers of the event ports
+  slot_index_t token_done_slot;
+  slot_index_t admit_slot;
+  slot_index_t ref_slot;
+  slot_index_t free_slot;
+  slot_index_t unref_slot;
+  slot_index_t request_slot;
+  ring_count_t fetch_ptr_next;
+
+  assign token_done_slot = slot_of(token_done_i.epoch);
+  assign admit_slot      = slot_of(ray_admit_epoch_i);
+  assign ref_slot        = slot_of(job_ref_epoch_i);
+  assign free_slot       = slot_of(ray_free_epoch_i);
+  assign unref_slot      = slot_of(job_unref_epoch_i);
+  assign request_slot    = slot_of(token_epoch_o);
+  assign fetch_ptr_next  = (fetch_ptr_i + 16'd1) & ring_mask(ring_log2_i);
+
+  a_token_done_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !token_done_valid_i || tokens_busy_q[token_done_slot])
+  else $error("chf_epoch: token_done for slot %0d without tokens in flight", token_done_i.epoch);
+
+  a_token_last_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_done_valid_i |-> token_done_i.last == (token_done_i.index == inst_t'(INSTANCES - 1)))
+  else $error("chf_epoch: token_done last flag does not match index %0d", token_done_i.index);
+
+  a_staging_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staging_busy_o |=> $stable(staging_i))
+  else $error("chf_epoch: staging bank changed while busy");
+
+  // The fetch pointer moves exactly at the edge that ends a job_fetched cycle
+  a_fetch_ptr_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_fetched_i |=> fetch_ptr_i == $past(
+      fetch_ptr_next
+  ))
+  else $error("chf_epoch: fetch pointer did not advance after job_fetched");
+
+  a_fetch_ptr_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_fetched_i |=> $stable(fetch_ptr_i))
+  else $error("chf_epoch: fetch pointer moved without job_fetched");
+
+  // Reference events name live slots
+  a_admit_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ray_admit_i |-> int'(ray_admit_epoch_i) < SLOTS && live_q[admit_slot])
+  else $error("chf_epoch: ray admitted under slot %0d, which is not live", ray_admit_epoch_i);
+
+  a_job_ref_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_ref_i |-> int'(job_ref_epoch_i) < SLOTS && live_q[ref_slot])
+  else $error("chf_epoch: job bound to slot %0d, which is not live", job_ref_epoch_i);
+
+  a_free_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ray_free_i |-> int'(ray_free_epoch_i) < SLOTS && live_q[free_slot])
+  else $error("chf_epoch: ray freed under slot %0d, which is not live", ray_free_epoch_i);
+
+  a_job_unref_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_unref_i |-> int'(job_unref_epoch_i) < SLOTS && live_q[unref_slot])
+  else $error("chf_epoch: job unbound from slot %0d, which is not live", job_unref_epoch_i);
+
+  a_token_epoch_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_request_o |-> live_q[request_slot] && tokens_busy_q[request_slot])
+  else $error("chf_epoch: token request for a slot that is not live");
+
+  // Per-slot invariants, one expression each so that a formal tool can take them
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
+    a_retire_count_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(retire_pick[s] && refcount_q[s] != '0))
+    else $error("chf_epoch: slot %0d retired with %0d references", s, refcount_q[s]);
+
+    a_retire_fetched :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(retire_pick[s] && (unfetched_q[s] != '0 || !superseded_q[s])))
+    else $error("chf_epoch: slot %0d retired before it was superseded and drained", s);
+
+    a_count_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        {1'b0, refcount_q[s]} + (COUNT_W + 1)'(count_up[s]) >= (COUNT_W + 1)'(count_down[s]))
+    else $error("chf_epoch: slot %0d reference count underflow", s);
+
+    a_count_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        {1'b0, refcount_q[s]} + (COUNT_W + 1)'(count_up[s]) - (COUNT_W + 1)'(count_down[s])
+        < (COUNT_W + 1)'(1 << COUNT_W))
+    else $error("chf_epoch: slot %0d reference count overflow", s);
+
+    a_free_slot_unreferenced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[s] || refcount_q[s] == '0)
+    else $error("chf_epoch: free slot %0d holds %0d references", s, refcount_q[s]);
+
+    a_free_slot_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        live_q[s] || (!superseded_q[s] && !tokens_busy_q[s]))
+    else $error("chf_epoch: free slot %0d is superseded or has tokens in flight", s);
+
+    for (genvar other = s + 1; other < SLOTS; other++) begin : g_unique
+      a_unique_seq :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(live_q[s] && live_q[other] && seq_q[s] == seq_q[other]))
+      else $error("chf_epoch: slots %0d and %0d share a sequence number", s, other);
+    end
+  end
+
+  // At most one slot carries the newest epoch and is not superseded
+  a_one_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(live_q & ~superseded_q) <= 1)
+  else $error("chf_epoch: more than one live slot is not superseded");
+`endif
+
+endmodule

@@ -1,0 +1,674 @@
+// ============================================================================
+// chf_result.sv : result writes, job completion and statistics
+// ============================================================================
+
+module chf_result
+  import chf_pkg::*;
+#(
+    parameter chf_cfg_t CFG = CHF_CFG
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic finish_valid_i,
+    input finish_t finish_i,
+    input logic admit_valid_i,
+    input admit_t admit_i,
+    input logic job_start_valid_i,
+    input job_start_t job_start_i,
+    input logic job_admitted_valid_i,
+    input job_admitted_t job_admitted_i,
+    input logic job_abort_valid_i,
+    input job_t job_abort_i,
+    output logic job_complete_o,
+    output logic slot_free_valid_o,
+    output slot_t slot_free_o,
+    output epoch_t slot_free_epoch_o,
+    output logic [WR_SOURCES-1:0] wr_req_valid_o,
+    input logic [WR_SOURCES-1:0] wr_req_ready_i,
+    output mem_wr_req_t [WR_SOURCES-1:0] wr_req_o,
+    input logic [WR_SOURCES-1:0] wr_resp_valid_i,
+    input logic [WR_SOURCES-1:0] wr_resp_error_i,
+    input rayq_stat_t rayq_stat_i,
+    input box_stat_t box_stat_i,
+    input bcache_stat_t bcache_stat_i,
+    input cone_stat_t cone_stat_i,
+    input logic busy_i,
+    input logic stat_clear_i,
+    output logic [STAT_COUNTERS-1:0][31:0] stats_o,
+    output logic idle_o
+);
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+
+  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned JOBS = CFG.jobs;
+  localparam int unsigned RAY_W = RAYS > 1 ? $clog2(RAYS) : 1;
+  localparam int unsigned JOB_INDEX_W = JOBS > 1 ? $clog2(JOBS) : 1;
+
+  // Drain pipeline
+  localparam int unsigned READ_LATENCY = RAM_READ_LATENCY;
+  localparam int unsigned SLOT_DELAY = READ_LATENCY;
+  localparam int unsigned ADDRESS_LATENCY = 1;
+  localparam int unsigned DRAIN_LATENCY = READ_LATENCY + ADDRESS_LATENCY;
+
+  // A write entry holds its credit from the pop until one cycle after it is
+  // accepted, so DRAIN_LATENCY + 2 entries sustain one write per cycle.
+  localparam int unsigned WRITE_DEPTH = DRAIN_LATENCY + 2;
+  localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
+  localparam int unsigned OUTSTANDING = 32;
+
+  localparam logic [7:0] RESULT_STRB = 8'hFF;
+  localparam logic [7:0] STATUS_LOW_STRB = 8'h0F;
+  localparam logic [7:0] STATUS_HIGH_STRB = 8'hF0;
+
+  if (SLOT_DELAY != RAM_READ_LATENCY) begin : g_slot_delay_check
+    $error(
+        "chf_result: slot delay %0d differs from the RAM latency %0d", SLOT_DELAY, RAM_READ_LATENCY
+    );
+  end
+
+  if (JOBS < 1 || JOBS > MAX_JOBS) begin : g_jobs_check
+    $error("chf_result: jobs must be 1 to %0d", MAX_JOBS);
+  end
+
+  typedef logic [RAY_W-1:0] ray_index_t;
+  typedef logic [JOB_INDEX_W-1:0] job_index_t;
+  typedef logic [WRITE_COUNT_W-1:0] write_count_t;
+
+  // Builds with fewer rays or jobs drop the high bits of slot and job
+  // numbers, which the range assertions check to be zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ray_index_t ray_of(slot_t slot);
+    return ray_index_t'(slot);
+  endfunction
+
+  function automatic job_index_t job_of(job_t job);
+    return job_index_t'(job);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  typedef struct packed {
+    job_t        job;
+    epoch_t      epoch;
+    logic [31:0] index;
+  } record_t;
+
+  typedef struct packed {
+    mem_wr_req_t request;
+    slot_t       slot;
+    epoch_t      epoch;
+    job_t        job;
+  } write_t;
+
+  typedef enum logic [1:0] {
+    STATUS_IDLE    = 2'd0,
+    STATUS_REQUEST = 2'd1,
+    STATUS_WAIT    = 2'd2
+  } status_state_e;
+
+  // ==========================================================================
+  // Slot RAMs
+  // ==========================================================================
+
+  record_t admit_record;
+  record_t read_record;
+  result_t read_result;
+  logic    drain_pop;
+  slot_t   done_slot;
+
+  assign admit_record = '{job: admit_i.job, epoch: admit_i.epoch, index: admit_i.index};
+
+  chf_ram_1r1w #(
+      .DEPTH(RAYS),
+      .WIDTH($bits(record_t))
+  ) u_record_ram (
+      .clk_i  (clk_i),
+      .re_i   (drain_pop),
+      .raddr_i(ray_of(done_slot)),
+      .rdata_o(read_record),
+      .we_i   (admit_valid_i),
+      .waddr_i(ray_of(admit_i.slot)),
+      .wdata_i(admit_record)
+  );
+
+  chf_ram_1r1w #(
+      .DEPTH(RAYS),
+      .WIDTH($bits(result_t))
+  ) u_result_ram (
+      .clk_i  (clk_i),
+      .re_i   (drain_pop),
+      .raddr_i(ray_of(done_slot)),
+      .rdata_o(read_result),
+      .we_i   (finish_valid_i),
+      .waddr_i(ray_of(finish_i.slot)),
+      .wdata_i(finish_i.result)
+  );
+
+  // ==========================================================================
+  // Done queue
+  // ==========================================================================
+
+  logic                        done_in_ready;
+  logic                        done_valid;
+  logic [$clog2(RAYS + 1)-1:0] done_count;
+
+  // Every slot is queued at most once, so a queue as deep as the slots never fills
+  chf_fifo #(
+      .T    (slot_t),
+      .DEPTH(RAYS)
+  ) u_done_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (finish_valid_i),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (finish_i.slot),
+      .out_valid_o(done_valid),
+      .out_ready_i(drain_pop),
+      .out_data_o (done_slot),
+      .count_o    (done_count)
+  );
+
+  // ==========================================================================
+  // Drain
+  // ==========================================================================
+
+  write_count_t inflight_q;
+  write_count_t write_count;
+  logic         result_accept;
+  logic         write_in_ready;
+  logic         write_valid;
+  write_t       write_head;
+  logic         read_valid;
+  slot_t        read_slot;
+  logic         stage_valid_q;
+  write_t       stage_q;
+  addr_t        job_result_base;
+
+  assign drain_pop = done_valid && (inflight_q + write_count < write_count_t'(WRITE_DEPTH));
+
+  chf_delay #(
+      .T      (slot_t),
+      .LATENCY(SLOT_DELAY)
+  ) u_slot_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(drain_pop),
+      .data_i (done_slot),
+      .valid_o(read_valid),
+      .data_o (read_slot)
+  );
+
+  // Result address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_q.request.addr <= job_result_base + {read_record.index[ADDR_W-4:0], 3'b000};
+    stage_q.request.data <= read_result;
+    stage_q.request.strb <= RESULT_STRB;
+    stage_q.slot         <= read_slot;
+    stage_q.epoch        <= read_record.epoch;
+    stage_q.job          <= read_record.job;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + write_count_t'(drain_pop) - write_count_t'(stage_valid_q);
+    end
+  end
+
+  chf_fifo #(
+      .T    (write_t),
+      .DEPTH(WRITE_DEPTH)
+  ) u_write_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stage_valid_q),
+      .in_ready_o (write_in_ready),
+      .in_data_i  (stage_q),
+      .out_valid_o(write_valid),
+      .out_ready_i(result_accept),
+      .out_data_o (write_head),
+      .count_o    (write_count)
+  );
+
+  // ==========================================================================
+  // Result writes
+  // ==========================================================================
+
+  logic result_valid;
+  logic outstanding_ready;
+  logic outstanding_valid;
+  job_t response_job;
+  logic [$clog2(OUTSTANDING + 1)-1:0] outstanding_count;
+  logic slot_free_valid_q;
+  slot_t slot_free_q;
+  epoch_t slot_free_epoch_q;
+
+  // Valid waits for room in the response queue, which only grows on acceptance
+  assign result_valid  = write_valid && outstanding_ready;
+  assign result_accept = result_valid && wr_req_ready_i[WR_RESULT];
+
+  chf_fifo #(
+      .T    (job_t),
+      .DEPTH(OUTSTANDING)
+  ) u_response_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (result_accept),
+      .in_ready_o (outstanding_ready),
+      .in_data_i  (write_head.job),
+      .out_valid_o(outstanding_valid),
+      .out_ready_i(wr_resp_valid_i[WR_RESULT]),
+      .out_data_o (response_job),
+      .count_o    (outstanding_count)
+  );
+
+  // Slot release, registered to keep the memory's ready off the free-list paths
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_valid_q <= 1'b0;
+      slot_free_q       <= '0;
+      slot_free_epoch_q <= '0;
+    end else begin
+      slot_free_valid_q <= result_accept;
+      if (result_accept) begin
+        slot_free_q       <= write_head.slot;
+        slot_free_epoch_q <= write_head.epoch;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Job table
+  // ==========================================================================
+
+  logic          [JOBS-1:0] job_valid_q;
+  logic          [JOBS-1:0] admitted_valid_q;
+  logic          [JOBS-1:0] aborted_q;
+  logic          [JOBS-1:0] write_error_q;
+  addr_t                    status_addr_q    [JOBS];
+  addr_t                    result_base_q    [JOBS];
+  logic          [    31:0] admitted_q       [JOBS];
+  logic          [    31:0] responses_q      [JOBS];
+  job_status_e              admitted_code_q  [JOBS];
+  job_t                     oldest_q;
+  status_state_e            status_state_q;
+  logic                     status_complete;
+  logic                     result_response;
+
+  assign result_response = wr_resp_valid_i[WR_RESULT];
+  assign status_complete = status_state_q == STATUS_WAIT && wr_resp_valid_i[WR_STATUS];
+  assign job_result_base = result_base_q[job_of(read_record.job)];
+
+  for (genvar j = 0; j < JOBS; j++) begin : g_job
+    logic start;
+    logic admitted;
+    logic abort;
+    logic response;
+    logic complete;
+
+    assign start    = job_start_valid_i && job_start_i.job == job_t'(j);
+    assign admitted = job_admitted_valid_i && job_admitted_i.job == job_t'(j);
+    assign abort    = job_abort_valid_i && job_abort_i == job_t'(j);
+    assign response = result_response && response_job == job_t'(j);
+    assign complete = status_complete && oldest_q == job_t'(j);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_valid_q[j]      <= 1'b0;
+        admitted_valid_q[j] <= 1'b0;
+        aborted_q[j]        <= 1'b0;
+        write_error_q[j]    <= 1'b0;
+        status_addr_q[j]    <= '0;
+        result_base_q[j]    <= '0;
+        admitted_q[j]       <= '0;
+        responses_q[j]      <= '0;
+        admitted_code_q[j]  <= JOB_OK;
+      end else begin
+        if (start) begin
+          job_valid_q[j]      <= 1'b1;
+          admitted_valid_q[j] <= 1'b0;
+          aborted_q[j]        <= 1'b0;
+          write_error_q[j]    <= 1'b0;
+          responses_q[j]      <= '0;
+          status_addr_q[j]    <= job_start_i.status_addr;
+          result_base_q[j]    <= job_start_i.result_base;
+        end else if (complete) begin
+          job_valid_q[j]      <= 1'b0;
+          admitted_valid_q[j] <= 1'b0;
+        end
+
+        // A failed job may report its start and its end in one cycle
+        if (admitted) begin
+          admitted_valid_q[j] <= 1'b1;
+          admitted_q[j]       <= job_admitted_i.admitted;
+          admitted_code_q[j]  <= job_admitted_i.code;
+        end
+
+        if (abort) aborted_q[j] <= 1'b1;
+
+        if (response) begin
+          responses_q[j] <= responses_q[j] + 32'd1;
+          if (wr_resp_error_i[WR_RESULT]) write_error_q[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Job completion
+  // ==========================================================================
+
+  job_index_t         oldest_index;
+  logic               oldest_ready;
+  job_status_e        final_code;
+  job_status_e        abort_code;
+  addr_t              status_addr;
+  logic        [31:0] status_word;
+  mem_wr_req_t        status_request_q;
+  logic               job_complete_q;
+
+  assign oldest_index = job_of(oldest_q);
+  assign oldest_ready = job_valid_q[oldest_index] && admitted_valid_q[oldest_index] &&
+      responses_q[oldest_index] == admitted_q[oldest_index];
+
+  // Codes are numbered by precedence
+  assign abort_code = aborted_q[oldest_index] ? JOB_ABORTED : JOB_OK;
+  always_comb begin
+    if (write_error_q[oldest_index]) begin
+      final_code = JOB_WRITE_ERROR;
+    end else if (admitted_code_q[oldest_index] > abort_code) begin
+      final_code = admitted_code_q[oldest_index];
+    end else begin
+      final_code = abort_code;
+    end
+  end
+
+  assign status_addr = status_addr_q[oldest_index];
+  assign status_word = {1'b1, 23'd0, final_code};
+
+  // chf_mem reports a failed status write in ERROR_STATUS, and the job completes all the same
+  logic unused_status_error;
+  assign unused_status_error = wr_resp_error_i[WR_STATUS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_state_q   <= STATUS_IDLE;
+      status_request_q <= '0;
+      oldest_q         <= '0;
+      job_complete_q   <= 1'b0;
+    end else begin
+      job_complete_q <= status_complete;
+      unique case (status_state_q)
+        STATUS_IDLE: begin
+          if (oldest_ready) begin
+            status_state_q        <= STATUS_REQUEST;
+            status_request_q.addr <= {status_addr[ADDR_W-1:3], 3'b000};
+            if (status_addr[2]) begin
+              status_request_q.data <= {status_word, 32'd0};
+              status_request_q.strb <= STATUS_HIGH_STRB;
+            end else begin
+              status_request_q.data <= {32'd0, status_word};
+              status_request_q.strb <= STATUS_LOW_STRB;
+            end
+          end
+        end
+        STATUS_REQUEST: begin
+          if (wr_req_ready_i[WR_STATUS]) status_state_q <= STATUS_WAIT;
+        end
+        STATUS_WAIT: begin
+          if (wr_resp_valid_i[WR_STATUS]) begin
+            status_state_q <= STATUS_IDLE;
+            oldest_q       <= (int'(oldest_q) == JOBS - 1) ? '0 : oldest_q + job_t'(1);
+          end
+        end
+        default: status_state_q <= STATUS_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+
+  if (CFG.statistics) begin : g_stats
+    logic [STAT_COUNTERS-1:0][31:0] count_q;
+    logic [STAT_COUNTERS-1:0][ 2:0] increment;
+    logic                           commit_wait_q;
+    logic                           commit_wait_rise;
+
+    always_comb begin
+      increment                   = '0;
+      increment[STAT_CYCLES]      = 3'(busy_i);
+      increment[STAT_STEPS]       = 3'(cone_stat_i.step);
+      increment[STAT_PASSES]      = 3'(box_stat_i.passes);
+      increment[STAT_TWO_PASS]    = 3'(box_stat_i.two_pass);
+      increment[STAT_REPLAYS]     = 3'(rayq_stat_i.issue_replay);
+      increment[STAT_TOKENS]      = 3'(rayq_stat_i.issue_token);
+      increment[STAT_LOOKUPS]     = bcache_stat_i.lookups;
+      increment[STAT_HITS]        = bcache_stat_i.hits;
+      increment[STAT_MISSES]      = bcache_stat_i.misses;
+      increment[STAT_CONFLICTS]   = bcache_stat_i.conflicts;
+      increment[STAT_RAYS]        = 3'(result_accept);
+      increment[STAT_FILLS]       = 3'(bcache_stat_i.fill);
+      increment[STAT_ADMITS]      = 3'(rayq_stat_i.admit);
+      increment[STAT_COMMIT_WAIT] = 3'(rayq_stat_i.commit_wait);
+    end
+
+    // COMMIT_WAIT restarts at 1 in the first waiting cycle and holds once the wait ends
+    assign commit_wait_rise = rayq_stat_i.commit_wait && !commit_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q       <= '0;
+        commit_wait_q <= 1'b0;
+      end else begin
+        commit_wait_q <= rayq_stat_i.commit_wait;
+        if (stat_clear_i) begin
+          count_q <= '0;
+        end else begin
+          for (int i = 0; i < STAT_COUNTERS; i++) begin
+            if (i == STAT_COMMIT_WAIT && commit_wait_rise) begin
+              count_q[i] <= 32'd1;
+            end else begin
+              count_q[i] <= count_q[i] + 32'(increment[i]);
+            end
+          end
+        end
+      end
+    end
+
+    assign stats_o = count_q;
+
+    logic unused_stats;
+    assign unused_stats = ^{rayq_stat_i.issue_step, rayq_stat_i.issue_finish};
+  end else begin : g_no_stats
+    assign stats_o = '0;
+
+    logic unused_stats;
+    assign unused_stats = ^{rayq_stat_i, box_stat_i, bcache_stat_i, cone_stat_i, busy_i,
+                            stat_clear_i};
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  always_comb begin
+    wr_req_valid_o            = '0;
+    wr_req_o                  = '0;
+    wr_req_valid_o[WR_RESULT] = result_valid;
+    wr_req_o[WR_RESULT]       = write_head.request;
+    wr_req_valid_o[WR_STATUS] = status_state_q == STATUS_REQUEST;
+    wr_req_o[WR_STATUS]       = status_request_q;
+  end
+
+  assign slot_free_valid_o = slot_free_valid_q;
+  assign slot_free_o = slot_free_q;
+  assign slot_free_epoch_o = slot_free_epoch_q;
+  assign job_complete_o = job_complete_q;
+
+  assign idle_o = !done_valid && inflight_q == '0 && !write_valid && !outstanding_valid &&
+      job_valid_q == '0 && status_state_q == STATUS_IDLE && !slot_free_valid_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Queues
+  a_done_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !finish_valid_i || done_in_ready)
+  else $error("chf_result: done queue full at a finish");
+
+  a_write_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !stage_valid_q || write_in_ready)
+  else $error("chf_result: write queue overflow");
+
+  a_inflight_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inflight_q + write_count <= write_count_t'(WRITE_DEPTH))
+  else $error("chf_result: drain credits exceeded");
+
+  a_done_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_count <= ($clog2(RAYS + 1))'(RAYS))
+  else $error("chf_result: done queue count out of range");
+
+  a_outstanding_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_count <= ($clog2(
+      OUTSTANDING + 1
+  ))'(OUTSTANDING))
+  else $error("chf_result: response queue count out of range");
+
+  // Write handshakes hold until accepted
+  a_result_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid && !wr_req_ready_i[WR_RESULT] |=> result_valid && $stable(
+      write_head.request
+  ))
+  else $error("chf_result: result write changed before it was accepted");
+
+  a_status_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_o[WR_STATUS] && !wr_req_ready_i[WR_STATUS] |=>
+      wr_req_valid_o[WR_STATUS] && $stable(
+      wr_req_o[WR_STATUS]
+  ))
+  else $error("chf_result: status write changed before it was accepted");
+
+  // Responses match requests
+  a_result_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !wr_resp_valid_i[WR_RESULT] || outstanding_valid)
+  else $error("chf_result: result write response without a write outstanding");
+
+  a_status_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !wr_resp_valid_i[WR_STATUS] || status_state_q == STATUS_WAIT)
+  else $error("chf_result: status write response without a write outstanding");
+
+  // Job protocol from the ray queue
+  job_index_t start_index;
+  job_index_t admitted_index;
+  job_index_t admit_index;
+  job_index_t drain_index;
+  logic       start_and_end;
+
+  assign start_index    = job_of(job_start_i.job);
+  assign admitted_index = job_of(job_admitted_i.job);
+  assign admit_index    = job_of(admit_i.job);
+  assign drain_index    = job_of(read_record.job);
+  assign start_and_end  = job_start_valid_i && job_start_i.job == job_admitted_i.job;
+
+  a_job_start_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_valid_i |-> int'(job_start_i.job) < JOBS && !job_valid_q[start_index])
+  else $error("chf_result: job_start for job %0d, which is in the table", job_start_i.job);
+
+  a_job_admitted_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_admitted_valid_i |-> job_valid_q[admitted_index] || start_and_end)
+  else $error("chf_result: job_admitted for job %0d without job_start", job_admitted_i.job);
+
+  a_job_admitted_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_admitted_valid_i |-> !admitted_valid_q[admitted_index] || start_and_end)
+  else $error("chf_result: second job_admitted for job %0d", job_admitted_i.job);
+
+  a_admit_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_valid_i |-> job_valid_q[admit_index] && !admitted_valid_q[admit_index])
+  else $error("chf_result: ray admitted for job %0d outside its admission", admit_i.job);
+
+  a_drain_job_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_valid || job_valid_q[drain_index])
+  else $error("chf_result: result of slot %0d names a job not in the table", read_slot);
+
+  a_status_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      status_state_q == STATUS_IDLE && oldest_ready |-> status_addr[1:0] == 2'b00)
+  else $error("chf_result: status address %h is not word aligned", status_addr);
+
+  a_complete_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_complete_q |=> !job_complete_q)
+  else $error("chf_result: job_complete longer than one cycle");
+
+  for (genvar j = 0; j < JOBS; j++) begin : g_job_checks
+    a_responses_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !admitted_valid_q[j] || responses_q[j] <= admitted_q[j])
+    else $error("chf_result: job %0d has more responses than admitted rays", j);
+  end
+
+  // Exactly one result per admitted ray
+  logic       [RAYS-1:0] occupied_q;
+  logic       [RAYS-1:0] finished_q;
+  ray_index_t            admit_ray;
+  ray_index_t            finish_ray;
+  ray_index_t            free_ray;
+
+  assign admit_ray  = ray_of(admit_i.slot);
+  assign finish_ray = ray_of(finish_i.slot);
+  assign free_ray   = ray_of(slot_free_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q <= '0;
+      finished_q <= '0;
+    end else begin
+      if (slot_free_valid_q) begin
+        occupied_q[free_ray] <= 1'b0;
+        finished_q[free_ray] <= 1'b0;
+      end
+      if (admit_valid_i) occupied_q[admit_ray] <= 1'b1;
+      if (finish_valid_i) finished_q[finish_ray] <= 1'b1;
+    end
+  end
+
+  a_slot_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(admit_valid_i && int'(admit_i.slot) >= RAYS) &&
+      !(finish_valid_i && int'(finish_i.slot) >= RAYS))
+  else $error("chf_result: slot number out of range");
+
+  a_admit_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(admit_valid_i && occupied_q[admit_ray]))
+  else $error("chf_result: slot %0d admitted while occupied", admit_i.slot);
+
+  a_finish_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(finish_valid_i && (finished_q[finish_ray] || !occupied_q[finish_ray])))
+  else $error("chf_result: slot %0d finished twice or without admission", finish_i.slot);
+`endif
+
+endmodule
