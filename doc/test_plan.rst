@@ -1,0 +1,461 @@
+==============================
+Chiffonade-RTU top-level tests
+==============================
+
+1 Testbench
+===========
+
+The top-level testbench drives ``chf_top`` at its ports only. It is written
+from the interface specification, and every expected value comes from its
+own reference model. One harness serves the full and the stripped build,
+because it reads the smooth-blending and statistics bits of CONFIG after
+reset and adapts the model and the statistics checks to them.
+
+1.1 Structure
+-------------
+
+The harness ``dv/top/tb_chf_top.sv`` instantiates the unit with its default
+parameters, the two protocol checkers and the cover groups. The classes sit
+in the package ``chf_tb_pkg`` under ``dv/tb``.
+
+The following table lists the components.
+
+===================== ======================= ==================================================
+Component             File                    Function
+===================== ======================= ==================================================
+Interfaces            ``chf_tb_if.sv``        Clock, reset, cycle count, irq and the four port
+                                              structs
+AXI4 memory           ``chf_axi_slave.svh``   Slave on the 256-bit master, sparse memory,
+                                              latency, reordering, back-pressure, faults
+Memory and write log  ``chf_mem_model.svh``   Beats, error ranges, slow ranges, forbidden
+                                              ranges and every write with its cycles
+AXI4-Lite master      ``chf_axil_master.svh`` Register reads and writes with response codes,
+                                              interrupt monitor
+Reference model       ``chf_ref_model.svh``   Epoch contents and the bit-exact ray model
+Scene builder         ``chf_scene.svh``       Baked spheres, boxes and tori, instances, rays
+                                              and candidate lists
+Scoreboard            ``chf_scoreboard.svh``  Jobs, ring, epoch log and every check on
+                                              results, status words and completion
+Environment           ``chf_env.svh``         Register sequences, commits, job posting and
+                                              end-of-test checks
+Scene loader          ``chf_scene_file.svh``  Test ``scene``, expected results and dumps
+Tests                 ``chf_tests*.svh``      Directed, random and performance tests
+AXI4 checker          ``chf_axi_checker.sv``  Concurrent assertions on the master port
+AXI4-Lite checker     ``chf_axil_checker.sv`` Concurrent assertions on the register port
+===================== ======================= ==================================================
+
+1.2 Timing
+----------
+
+Every testbench output changes on the falling clock edge, and the
+testbench samples the ports one time step later, when the unit's
+combinational outputs have settled. A handshake sampled then completes at
+the next rising edge. All cycle numbers that the checks compare are taken
+at this sampling point, so they are consistent across the channels.
+
+The reset is asserted between clock edges, held for 4 to 12 cycles and
+released on a falling edge. Non-reset storage starts random, because the
+build runs with ``+verilator+rand+reset+2`` and ``--x-initial unique``.
+Random decisions use a generator seeded from ``+seed``. Constrained
+``randomize()`` is not used, because it is too slow for per-cycle work.
+
+1.3 Reference model
+-------------------
+
+The model captures the staging bank at every accepted COMMIT as an epoch
+with the sequence number the unit will give it. A ray is predicted when its
+result arrives, under the epoch that its job names, from the memory as it
+is then. This is exact because software rewrites bricks only after the
+epochs that reach them have retired. The model follows the admission
+checks, box bound and selection, grid transform, indirection, trilinear
+sample, distance scale, smooth blend (only in a build with smooth blending
+and a nonzero BLEND_RADIUS), cone step and visibility, each formula next to
+a comment naming its section. It records the trajectory of t, the bricks and
+indirection lines used and the numeric cases reached. Error ranges in the
+memory model make it predict MEM_ERROR for a ray that uses a failing line.
+
+1.4 Checks
+----------
+
+The scoreboard decodes every write from its strobes. Eight strobed bytes
+are a result, the top four bytes of a ring entry are a status word, and any
+other write is an error.
+
+The following table lists the checks.
+
+============================== =====================================================================
+Check                          Rule
+============================== =====================================================================
+Result value                   Equal to the model under the job's epoch. A ray of an aborted job may
+                               instead be ABORTED with visibility 0 and the step count and t of a
+                               step boundary of its own trajectory, unless it failed at admission
+Exactly once                   Each result address is written once, before the job's status word,
+                               and the written rays of a job form a prefix of its array
+Status word                    DONE set, bits 30:8 clear, and the code from the job's history:
+                               WRITE_ERROR, EPOCH_RETIRED, DESC_ERROR, ABORTED or OK
+Status order                   The status write is presented after the response of every result
+                               write of its job
+Completion                     RING_HEAD passes jobs in ring order, each after its status response
+Retirement                     An epoch read back as retired has a later commit, and every job bound
+                               to it has every result accepted
+ERROR_STATUS                   Every bit caused by an observed event is set, no bit outside the
+                               test's allowed faults is set, and IRQ_STATUS.ERROR follows it
+AXI4 master                    Stable payload while not ready, INCR, size 5, aligned, at most 16
+                               beats, no 4 KB crossing, distinct outstanding ARIDs, single-beat
+                               writes with AWID 0, result or status strobes, B always accepted,
+                               R never held off for 4,096 cycles, idle in reset
+AXI4-Lite slave                Stable R and B while not ready, B only after AW and W, R only after
+                               AR, OKAY or SLVERR only
+Watchdog                       A test that runs past its cycle budget fails
+============================== =====================================================================
+
+1.5 Memory knobs
+----------------
+
+The memory model's default is a fixed read latency of 200 cycles with no
+back-pressure. Tests change it through the knobs below.
+
+==================== ================================================================
+Knob                 Effect
+==================== ================================================================
+``read_latency``     Cycles from AR to the first beat, 200 by default
+``random_latency``   Latency drawn per burst between ``latency_min`` and
+                     ``latency_max``
+``reorder``          Ready bursts are returned in random order across IDs
+``interleave``       Beats of different IDs may interleave
+``*_pct``            Per-cycle probability of AR, AW and W ready and of R and B valid
+``b_latency``        Cycles from a paired write to its B, up to ``b_latency_max``
+``hold_writes``      AW and W ready held low until cleared
+``hold_period``      AW and W ready held low for ``hold_length`` cycles every period
+Error range          SLVERR or DECERR on reads or writes of an address range
+Slow range           A fixed latency for reads of an address range
+Forbidden range      Any read of the range after a given cycle is an error
+``capture_at_ar``    Read data is taken at AR, so a later rewrite stays invisible to
+                     a fill already in flight
+==================== ================================================================
+
+2 Running
+=========
+
+A test is selected with ``+test=<name>`` and seeded with ``+seed=<n>``. It
+ends by printing ``TEST PASSED``, or ``TEST FAILED`` followed by ``$fatal``.
+The list ``dv/top/tests.list`` holds the regression, one test per line as
+``<test> <seed> [plusargs]``, and ``dv/top/perf.list`` holds the long
+performance runs. The build and run commands are the following.
+
+.. code-block:: sh
+
+   verilator -f rtl/chf_full.f -f dv/top/files.f --top-module tb_chf_top \
+     --binary --timing --assert --x-assign unique --x-initial unique -O2
+   obj_dir/Vtb_chf_top +verilator+rand+reset+2 +verilator+seed+1 +test=single_job +seed=1
+
+The following table gives the plusargs.
+
+========================= =============================================================
+Plusarg                   Effect
+========================= =============================================================
+``+test=<name>``          Test to run, ``single_job`` by default
+``+seed=<n>``             Seed of every random choice
+``+budget=<cycles>``      Replaces the test's cycle budget
+``+error_limit=<n>``      Errors before the test stops, 20 by default
+``+verbose``              Prints every result
+``+trace``                Prints every model step
+``+bp``                   Random test with write holds on top of random back-pressure
+``+rays=<n>``             Ray count of ``perf`` and ``commit_perf``
+``+short``                Short windows for the performance tests in the regression
+``+scene=<path>``         Scene case for test ``scene``
+``+dump=<path>``          Unit results of test ``scene``
+``+model_dump=<path>``    Model results of test ``scene``, same format
+``+model_only``           Test ``scene`` runs the model alone, without register traffic
+``+stripped``             Model without smooth blending, with ``+model_only``
+========================= =============================================================
+
+3 Tests
+=======
+
+Each test builds its own scene and epochs, runs its jobs to completion and
+ends with the scoreboard, ERROR_STATUS and completion checks. A test also
+fails when its stimulus did not reach the case that it targets, judged from
+the model's record of each ray.
+
+3.1 Normal operation
+--------------------
+
+The following table lists the tests of normal operation.
+
+================= ==========================================================================
+Test              Stimulus and checks
+================= ==========================================================================
+regs              ID, CONFIG fields, reset value of every register, read-write fields
+                  with undefined bits at 0, SLVERR and ERROR_STATUS bit 9 on read-only and
+                  unmapped offsets, the 4 KB alias, INST_COUNT above 16, write-only reads,
+                  RW1C on ERROR_STATUS and IRQ_STATUS, irq level, STAT_CLEAR
+irq               JOB_DONE without and with enable, irq after the status response, clear,
+                  EPOCH_RETIRED on the second commit, ERROR from a BAD_LIST ray
+single_job        One job of 32 rays on a random scene
+multi_job         Six jobs of 16, 0, 24, 1, 40 and 8 rays
+ring_wrap         Eleven jobs on a ring of four entries, posted one at a time
+ring_enable       No traffic with CONTROL.ENABLE clear, ENABLE cleared with jobs in flight
+cand_counts       Lists of every count from 0 to 8
+split_replay      Seven instances sharing one brick set, so that seven-candidate steps take
+                  two passes and lanes collide on sub-banks, mixed with one-candidate lists
+inside_start      Rays starting inside a sphere finish SHADOW at step 1
+grazing           Rays receding from a box face at about 30 degrees, giving t - y <= 0
+torus_hole        Rays along a torus axis, a tight box bound followed by d >= 2 * d_prev
+empty_interval    Rays with tmin equal to tmax and tmin above tmax
+step_limit        STEP_LIMIT of 3, then a limit of 0 acting as 1, in two epochs
+bad_list          Counts of 9 and 200 and indices at or above INST_COUNT, with indices past
+                  the count ignored
+stats             Counter consistency (RAYS, ADMITS, STEPS against the model), STAT_CLEAR,
+                  counters at 0 in the stripped build
+random            Random scene, parameters, blend, job sizes and memory knobs, four seeds
+scene             Loads a scene case, checks it against the model and its expect lines,
+                  run on smoke, shapes_small, shapes_blend and visibility
+================= ==========================================================================
+
+3.2 Epochs and abort
+--------------------
+
+The following table lists the tests of commits, retirement and abort.
+
+==================== =======================================================================
+Test                 Stimulus and checks
+==================== =======================================================================
+commit_in_flight     Commit of moved instances and new parameters while 96 eight-candidate
+                     rays run, a job under each epoch and a late job naming the old one
+staging_busy         Staging writes and a second COMMIT straight after a COMMIT are refused
+                     while STAGING_BUSY is set, values and EPOCH_CURRENT unchanged, then jobs
+                     under each epoch
+epoch_wait           Jobs for epochs 5, 6 (not yet committed) and 5. Nothing runs past the
+                     waiting job, epoch 5 retires only after the third job's results, and
+                     EPOCH_RETIRED rises in order
+retired_epoch        Jobs naming epoch 0 after reset, a retired epoch and one 128 ahead fail
+                     with EPOCH_RETIRED
+abort_running        Abort of a 300-ray job, more rays than slots, while AW and W are held
+                     low, then slow writes with B delayed up to 1,000 cycles
+abort_unfetched      Abort before fetch, a later ABORT replacing an earlier one, ABORT of a
+                     completed job
+abort_commit_pending Four live slots held by jobs whose results cannot be written, a COMMIT
+                     during the abort of the oldest job is held pending, then taken
+invalidate           A brick set and its indirection entries rewritten after the epoch that
+                     reached them retired, named in the next epoch's invalidate list and line
+                     range, no read of them while no live epoch reaches them
+invalidate_inflight  The same with the first fills slowed to 4,000 cycles, so that the
+                     invalidation meets fills in flight carrying the old data
+==================== =======================================================================
+
+3.3 Faults, back-pressure and misses
+------------------------------------
+
+The following table lists the remaining tests.
+
+================= ==========================================================================
+Test              Stimulus and checks
+================= ==========================================================================
+backpressure      Random latency, reordering, interleaving and back-pressure on AR, R, AW,
+                  W and B, AXI-Lite with staggered AW and W, two seeds
+write_hold        AW and W held low for 1,000 of every 3,000 cycles, B delayed up to 1,000
+reset_traffic     Reset with reads and writes outstanding, reset values and idle ports after
+                  it, then a clean run on a new ring, two seeds
+err_desc          Descriptor read error, job DESC_ERROR, neighbours unaffected
+err_ray           SLVERR and DECERR on ray records, MEM_ERROR with exit t 0
+err_list          Error on candidate lists, MEM_ERROR with exit t tmin
+err_brick         Error on one beat of the most used brick
+err_ind           Error on the most used indirection line
+err_write         Result write errors (job WRITE_ERROR) and a status write error (job still
+                  completes)
+fill_error_reuse  Rays parked on a slow failing brick leave by abort, 300 rays reuse their
+                  slots while the fill is outstanding, later rays sampling the brick fail
+mshr_full         Sixteen instances of four large assets under a 600-cycle latency keep more
+                  than 16 brick fills outstanding
+four_miss         Four overlapping instances of four assets, so that one pass misses on four
+                  bricks, first with a single ray on a cold cache
+perf              Step rate at the target conditions (section 5)
+commit_perf       Commit latency and throughput around a commit (section 5)
+================= ==========================================================================
+
+4 Cover points
+==============
+
+The scoreboard and the tests push cover samples, and the harness samples
+them into cover groups. The checkers carry cover properties for stalls,
+W ahead of AW, a full set of read IDs, 16-beat bursts and refused writes.
+
+The following table lists the cover groups.
+
+=================== ======================================= ===============================
+Cover group         Bins                                    Reached by
+=================== ======================================= ===============================
+``cg_ray``          Status 0 to 6 crossed with candidate    Every test, cand_counts,
+                    count 0 to 8 and above 8                bad_list, abort tests
+``cg_step``         Selected candidates 0 to 8, one or two  split_replay, cand_counts,
+                    passes                                  commit_in_flight
+``cg_job``          Job status codes 0 to 4                 err_desc, err_write,
+                                                            retired_epoch, abort tests
+``cg_epochs``       Live epochs 1 to 4, commit pending      epoch_wait,
+                                                            abort_commit_pending
+``cg_abort``        Before fetch, running, draining,        abort tests,
+                    completed                               invalidate_inflight
+``cg_error``        ERROR_STATUS bits 0 to 9                err tests, bad_list,
+                                                            staging_busy, retired_epoch
+``cg_backpressure`` Ready, R gaps, write hold, B delay,     backpressure, write_hold,
+                    reorder, interleave, random latency     random, abort_running
+``cg_numeric``      Grazing step, d >= 2 * d_prev, start    grazing, torus_hole,
+                    inside, blend, outside grid, absent     inside_start, random
+                    entry
+=================== ======================================= ===============================
+
+5 Measured targets
+==================
+
+The performance tests read the statistics counters over a window and print
+``METRIC <name> <value>`` lines and ``TARGET <name> <value> <target>
+MET|MISSED`` lines. A missed target is reported and does not fail the test.
+In the stripped build the counters are absent, so both tests check
+correctness only.
+
+The scene has 16 instances of three small assets (24 bricks) on a lattice,
+and a 256-ray job warms the cache before the counters are cleared. Every
+ray crosses the lattice with a list of eight candidates and takes about 28
+steps, so admission keeps the 256 slots full. ``commit_perf`` first
+measures COMMIT_WAIT with 128 rays running and the next job waiting for
+the new epoch with its rays fetched, then commits again with every slot
+busy and compares the step rate around that commit with the rate before
+it.
+
+The following table gives the measurements.
+
+=========================== =========== ============================================================
+Metric                      Target      Window
+=========================== =========== ============================================================
+steps_per_cycle             >= 0.8      STEPS over CYCLES from 300 admissions to 300 before the end
+passes_per_step             reported    PASSES over STEPS in the same window
+two_pass_per_step           reported    TWO_PASS over STEPS
+replays_per_step            reported    REPLAYS over STEPS
+tokens_per_step             reported    TOKENS over STEPS
+hit_rate                    >= 0.99     HITS over LOOKUPS
+steps_per_ray               reported    STEPS over RAYS
+rays_in_flight              reported    ADMITS minus RAYS, mean of both ends of the window
+commit_wait                 <= 16       COMMIT_WAIT with free slots and the next job waiting
+commit_wait_loaded          reported    COMMIT_WAIT with every slot busy at the commit
+commit_throughput_ratio     >= 0.9      Step rate over the 4,000 cycles around the commit against
+                                        the 4,000 cycles before them
+=========================== =========== ============================================================
+
+The counters are read one after another over the AXI4-Lite port, so a
+ratio of two counters can be off by a few events, and a hit rate can read
+slightly above 1.
+
+The regression runs both tests with ``+short`` at 600 and 800 rays, with
+windows of 1,000 cycles around the commit, and ``make perf`` runs them at
+4,096 rays.
+
+6 Scene cases
+=============
+
+Test ``scene`` runs a case from ``dv/tests/cases`` given by ``+scene``. It
+places the job ring at 0xF0000000 with 256 entries and skips ``reg`` lines
+for CONTROL and the ring registers, which belong to the testbench. Every
+ray is checked against the model, and every ``expect`` line against both
+the model and the unit, so a disagreement between the two models fails the
+test as well. ``+dump`` writes the unit's results and ``+model_dump`` the
+model's, one ``ray`` line per ray in the case format. With ``+model_only``
+the case runs through the model alone, which compares the two models
+without the unit. The expect lines assume smooth blending, so a build
+without it skips them for a case whose epochs blend and checks the unit
+against its own model only. The hand-made case ``smoke.scene`` has one brick, one
+instance and six rays covering SHADOW, LIT, EMPTY, BAD_LIST, an empty list
+and a start inside geometry.
+
+7 Traceability
+==============
+
+The following table maps the corner cases and invariants of the
+requirements and the rows of the plan review to the tests that cover them.
+
+=========================================== ================================================
+Item                                        Tests
+=========================================== ================================================
+Invalidate hitting an in-flight fill        invalidate_inflight
+Commit with four slots busy during an abort abort_commit_pending
+Ray starting inside geometry                inside_start, scene
+One- and seven-candidate lists split across split_replay
+passes with one sample replayed
+Grazing step with t - y <= 0                grazing
+Every admitted ray has exactly one result   every test, abort_running, reset_traffic
+Reads use the admission epoch, no early     commit_in_flight, epoch_wait, invalidate
+retirement
+t never decreases, aperture never increases every test through bit-exact results
+Each candidate folded exactly once          split_replay, cand_counts, random
+R1 commit copy against a backlogged FIFO    commit_in_flight
+R2 staging writes after COMMIT              staging_busy
+R3 replay of a seven-candidate step         split_replay
+R4 wake-up races in the freeing cycle       mshr_full, backpressure, random (watchdog)
+R5 d >= 2 * d_prev                          torus_hole, random
+R6 waiter bits of a freed slot              fill_error_reuse
+R7 epochs 5, 6 and 5                        epoch_wait
+R8 results under write back-pressure        abort_running, write_hold
+R9 step rate                                perf
+R10 full-file waiters, commit throughput    mshr_full, commit_perf
+R11 four misses in one pass                 four_miss
+=========================================== ================================================
+
+8 Interpretations
+=================
+
+Where the specification leaves a choice, the model and the checks take the
+reading below.
+
+* A brick or indirection error ends the ray at the step that used the line
+  with the step count of the steps completed before it and the t of that
+  step. The failing step is not counted.
+* An aborted ray may stop at any step boundary. Its result is accepted when
+  its step count and t match one boundary of the model's trajectory.
+* A job aborted while in flight may still report OK if all of its rays ran
+  to their own end before the abort took effect. A job aborted before fetch
+  must report ABORTED.
+* Ignored low address bits of RING_BASE, ATLAS_BASE, IND_BASE and
+  IND_INVAL_BASE are not compared on read-back. Every other bit outside a
+  field must read as 0.
+* The multiset of the smooth blend always contains the box floor F, also
+  when F is FIX_MAX.
+* STEPS counts the step that finishes a ray with SHADOW, as the result's
+  step count does.
+* A ray's result counts as accepted by the memory at its W handshake for
+  the retirement check.
+* A job naming an epoch that a later commit superseded before the job was
+  posted may bind or fail with EPOCH_RETIRED.
+* The master accepts B in every cycle and may hold R only for a bounded time.
+* Read beats of different IDs may interleave, which the specification's
+  any order across IDs allows. Only random tests use it.
+* The status words of different jobs may be written out of ring order.
+  Only RING_HEAD is checked for ring order.
+
+9 Status
+========
+
+Every test of ``tests.list`` and ``perf.list`` was run against the current
+top level of the full and the stripped build, and every one passes, as do
+further seeds of ``random``, ``backpressure``, ``reset_traffic``,
+``abort_running`` and ``commit_in_flight``. The regression takes one to two
+minutes on eight cores for both builds. The following table gives the
+measurements of ``perf.list`` in the full build.
+
+=========================== ===========
+Metric                      Value
+=========================== ===========
+steps_per_cycle             1.00
+passes_per_step             1.00
+hit_rate                    1.00
+steps_per_ray               27.5
+rays_in_flight              256
+commit_wait                 4
+commit_wait_loaded          4
+commit_throughput_ratio     1.00
+=========================== ===========
+
+The baked cases ``perf``, ``shapes_small``, ``shapes_blend`` and
+``visibility`` agree with the model on every expected result, and the unit
+matches both in the full build. A coverage build of the regression reaches
+every cover group bin and every cover property except ``c_reads_full``, so
+no test has yet had 32 reads outstanding.

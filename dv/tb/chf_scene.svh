@@ -1,0 +1,417 @@
+// ============================================================================
+// chf_scene.svh : baked shapes, instances, rays and candidate lists
+// ============================================================================
+
+localparam int SHAPE_SPHERE = 0;
+localparam int SHAPE_BOX = 1;
+localparam int SHAPE_TORUS = 2;
+
+class chf_shape;
+  int  kind;
+  real center[3];
+  real size  [3];
+
+  function new(int kind = SHAPE_SPHERE, real x = 0.0, real y = 0.0, real z = 0.0, real a = 1.0,
+               real b = 1.0, real c = 1.0);
+    this.kind = kind;
+    center    = '{x, y, z};
+    size      = '{a, b, c};
+  endfunction
+
+  static function real length3(real x, real y, real z);
+    return $sqrt(x * x + y * y + z * z);
+  endfunction
+
+  static function real maxr(real a, real b);
+    return (a > b) ? a : b;
+  endfunction
+
+  static function real absr(real a);
+    return (a < 0.0) ? -a : a;
+  endfunction
+
+  // Radius of a sphere about the grid center that holds the shape
+  function real reach(real grid_center[3]);
+    real offset;
+    real extent;
+    offset =
+        length3(center[0] - grid_center[0], center[1] - grid_center[1], center[2] - grid_center[2]);
+    case (kind)
+      SHAPE_BOX:   extent = length3(size[0], size[1], size[2]);
+      SHAPE_TORUS: extent = size[0] + size[1];
+      default:     extent = size[0];
+    endcase
+    return offset + extent;
+  endfunction
+
+  // Signed distance in grid units
+  function real distance(real x, real y, real z);
+    real px;
+    real py;
+    real pz;
+    px = x - center[0];
+    py = y - center[1];
+    pz = z - center[2];
+    case (kind)
+      SHAPE_BOX: begin
+        real qx;
+        real qy;
+        real qz;
+        real outside;
+        real interior;
+        qx       = absr(px) - size[0];
+        qy       = absr(py) - size[1];
+        qz       = absr(pz) - size[2];
+        outside  = length3(maxr(qx, 0.0), maxr(qy, 0.0), maxr(qz, 0.0));
+        interior = maxr(qx, maxr(qy, qz));
+        return outside + ((interior < 0.0) ? interior : 0.0);
+      end
+      SHAPE_TORUS: begin
+        real ring;
+        ring = $sqrt(px * px + py * py) - size[0];
+        return $sqrt(ring * ring + pz * pz) - size[1];
+      end
+      default: return length3(px, py, pz) - size[0];
+    endcase
+  endfunction
+endclass
+
+// A shape baked into a grid of bricks with its indirection entries
+class chf_asset;
+  int              log2       [3];
+  real             quant;
+  chf_shape        shapes     [$];
+  bit       [15:0] ind_offset;
+  int              slots      [$];
+
+  function int entries();
+    return 1 << (log2[0] + log2[1] + log2[2]);
+  endfunction
+
+  function real distance(real x, real y, real z);
+    real best;
+    best = 1.0e9;
+    foreach (shapes[i]) begin
+      real d;
+      d = shapes[i].distance(x, y, z);
+      if (d < best) best = d;
+    end
+    return best;
+  endfunction
+endclass
+
+// World placement of an asset as one instance record
+class chf_placement;
+  chf_asset        asset;
+  real             center       [ 3];
+  real             scale;
+  real             angle;
+  real             margin_world;
+  real             half_world   [ 3];
+  bit       [31:0] words        [16];
+endclass
+
+class chf_scene_builder;
+  chf_mem_model        mem;
+  chf_rng              rng;
+  bit           [31:0] atlas_base;
+  bit           [31:0] ind_base;
+  bit           [31:0] heap;
+  int                  next_slot;
+  int                  next_entry;
+  chf_asset            assets     [$];
+  chf_placement        instances  [$];
+
+  function new(chf_mem_model mem, chf_rng rng);
+    this.mem   = mem;
+    this.rng   = rng;
+    atlas_base = 32'h0100_0000;
+    ind_base   = 32'h0200_0000;
+    heap       = 32'h0400_0000;
+    clear();
+  endfunction
+
+  function void clear();
+    next_slot  = 0;
+    next_entry = 0;
+    assets.delete();
+    instances.delete();
+  endfunction
+
+  function bit [31:0] alloc(int unsigned bytes, int unsigned align = 4096);
+    bit [31:0] address;
+    address = (heap + 32'(align - 1)) & ~32'(align - 1);
+    heap    = address + 32'(bytes);
+    return address;
+  endfunction
+
+  static function longint round_real(real value);
+    return longint'($floor(value + 0.5));
+  endfunction
+
+  static function bit [31:0] fix16(real value);
+    return 32'(round_real(value * 65536.0));
+  endfunction
+
+  // ==========================================================================
+  // Bricks
+  // ==========================================================================
+
+  function bit [31:0] slot_address(int slot);
+    return {atlas_base[31:9], 9'd0} + 32'(512 * slot);
+  endfunction
+
+  function bit [31:0] entry_address(chf_asset asset, int ix, int iy, int iz);
+    int index;
+    index = int'(asset.ind_offset) + ix + (iy << asset.log2[0]) + (iz << (asset.log2[0] + asset.log2[1]));
+    return (ind_base & ~32'h1) + 32'(2 * index);
+  endfunction
+
+  // Samples lie on brick corners k / 7, so neighbours share their faces
+  function void write_brick(chf_asset asset, int slot, int ix, int iy, int iz, real offset = 0.0);
+    bit [31:0] base;
+    base = slot_address(slot);
+    for (int z = 0; z < 8; z++)
+    for (int y = 0; y < 8; y++)
+    for (int x = 0; x < 8; x++) begin
+      real    d;
+      longint q;
+      d = asset.distance(ix + x / 7.0, iy + y / 7.0, iz + z / 7.0) + offset;
+      q = round_real(d * asset.quant);
+      if (q > 127) q = 127;
+      if (q < -128) q = -128;
+      mem.write8(base + 32'(chf_ref_model::brick_offset(x, y, z)), 8'(q));
+    end
+  endfunction
+
+  function int brick_minimum(chf_asset asset, int ix, int iy, int iz);
+    int lowest;
+    lowest = 127;
+    for (int z = 0; z < 8; z++)
+    for (int y = 0; y < 8; y++)
+    for (int x = 0; x < 8; x++) begin
+      longint q;
+      q = round_real(asset.distance(ix + x / 7.0, iy + y / 7.0, iz + z / 7.0) * asset.quant);
+      if (q < longint'(lowest)) lowest = int'(q);
+    end
+    return lowest;
+  endfunction
+
+  // Bricks whose smallest sample is at least absent_from get no entry
+  function chf_asset bake(chf_shape shapes[$], int lx, int ly, int lz, real quant = 16.0,
+                          int absent_from = 120);
+    chf_asset asset;
+    asset       = new();
+    asset.log2  = '{lx, ly, lz};
+    asset.quant = quant;
+    foreach (shapes[i]) asset.shapes.push_back(shapes[i]);
+    // Each asset starts on its own indirection line
+    next_entry       = (next_entry + 15) & ~15;
+    asset.ind_offset = 16'(next_entry);
+    next_entry += asset.entries();
+    for (int iz = 0; iz < (1 << lz); iz++)
+    for (int iy = 0; iy < (1 << ly); iy++)
+    for (int ix = 0; ix < (1 << lx); ix++) begin
+      bit [15:0] entry;
+      if (brick_minimum(asset, ix, iy, iz) < absent_from) begin
+        int slot;
+        slot = next_slot++;
+        write_brick(asset, slot, ix, iy, iz);
+        asset.slots.push_back(slot);
+        entry = 16'h8000 | 16'(slot);
+      end else begin
+        asset.slots.push_back(-1);
+        entry = 16'(rng.range(0, 32767));
+      end
+      mem.write16(entry_address(asset, ix, iy, iz), entry);
+    end
+    assets.push_back(asset);
+    return asset;
+  endfunction
+
+  function chf_asset bake_one(int kind, real a, real b, real c, int lx, int ly, int lz,
+                              real quant = 16.0, int absent_from = 120);
+    chf_shape shapes[$];
+    chf_shape shape;
+    shape = new(kind, (1 << lx) / 2.0, (1 << ly) / 2.0, (1 << lz) / 2.0, a, b, c);
+    shapes.push_back(shape);
+    return bake(shapes, lx, ly, lz, quant, absent_from);
+  endfunction
+
+  // ==========================================================================
+  // Instances
+  // ==========================================================================
+
+  function chf_placement place(chf_asset asset, real x, real y, real z, real scale = 0.5,
+                               real angle = 0.0, real margin_fraction = 0.9);
+    chf_placement inst;
+    longint       coefficient   [3] [3];
+    longint       center_raw    [3];
+    real          rotation      [3] [3];
+    real          cosine;
+    real          sine;
+    real          representable;
+    longint       dscale;
+    inst        = new();
+    inst.asset  = asset;
+    inst.center = '{x, y, z};
+    inst.scale  = scale;
+    inst.angle  = angle;
+    cosine      = $cos(angle);
+    sine        = $sin(angle);
+    rotation    = '{'{cosine, -sine, 0.0}, '{sine, cosine, 0.0}, '{0.0, 0.0, 1.0}};
+
+    // World to grid, G = M P + TR with the grid center at the placement
+    for (int a = 0; a < 3; a++) begin
+      center_raw[a] = round_real(inst.center[a] * 65536.0);
+      for (int b = 0; b < 3; b++) coefficient[a][b] = round_real(scale * rotation[a][b] * 1024.0);
+    end
+    for (int a = 0; a < 3; a++) begin
+      longint grid_center;
+      longint mapped;
+      grid_center = longint'(1 << asset.log2[a]) * 32768;
+      mapped = (coefficient[a][0] * center_raw[0] + coefficient[a][1] * center_raw[1] +
+                coefficient[a][2] * center_raw[2]) >>> 10;
+      inst.words[13+a] = 32'(grid_center - mapped);
+    end
+    inst.words[8] = {16'(coefficient[0][1]), 16'(coefficient[0][0])};
+    inst.words[9] = {16'(coefficient[1][0]), 16'(coefficient[0][2])};
+    inst.words[10] = {16'(coefficient[1][2]), 16'(coefficient[1][1])};
+    inst.words[11] = {16'(coefficient[2][1]), 16'(coefficient[2][0])};
+    inst.words[12] = {
+      7'd0, 3'(asset.log2[2]), 3'(asset.log2[1]), 3'(asset.log2[0]), 16'(coefficient[2][2])
+    };
+
+    // World box around the geometry, kept inside the grid so that its faces sample
+    begin
+      real reach;
+      real grid_center[3];
+      real half_grid;
+      for (int a = 0; a < 3; a++) grid_center[a] = (1 << asset.log2[a]) / 2.0;
+      reach = 0.0;
+      foreach (asset.shapes[i])
+      if (asset.shapes[i].reach(grid_center) > reach) reach = asset.shapes[i].reach(grid_center);
+      reach = reach + 0.2;
+      for (int a = 0; a < 3; a++) begin
+        half_grid = (1 << asset.log2[a]) / 2.0 * 0.97;
+        if (a < 2) half_grid = half_grid * 0.7;
+        inst.half_world[a] = ((reach < half_grid) ? reach : half_grid) / scale;
+      end
+    end
+    for (int a = 0; a < 3; a++) begin
+      inst.words[a]   = fix16(inst.center[a] - inst.half_world[a]);
+      inst.words[3+a] = fix16(inst.center[a] + inst.half_world[a]);
+    end
+
+    // Margin within what a sample can represent, and the distance scale
+    representable     = 127.0 / (asset.quant * scale);
+    inst.margin_world = margin_fraction * representable;
+    inst.words[6]     = fix16(inst.margin_world);
+    dscale            = round_real(4096.0 / (asset.quant * scale));
+    if (dscale < 1) dscale = 1;
+    if (dscale > 65535) dscale = 65535;
+    inst.words[7] = {16'(dscale), asset.ind_offset};
+    instances.push_back(inst);
+    return inst;
+  endfunction
+
+  // Distance from a world point to an instance box
+  function real box_distance(int index, real x, real y, real z);
+    chf_placement inst;
+    real          excess[3];
+    real          point [3];
+    inst  = instances[index];
+    point = '{x, y, z};
+    for (int a = 0; a < 3; a++) begin
+      excess[a] = chf_shape::absr(point[a] - inst.center[a]) - inst.half_world[a];
+      if (excess[a] < 0.0) excess[a] = 0.0;
+    end
+    return chf_shape::length3(excess[0], excess[1], excess[2]);
+  endfunction
+
+  // ==========================================================================
+  // Rays and lists
+  // ==========================================================================
+
+  function void write_ray_raw(bit [31:0] address, bit [31:0] origin[3], bit [15:0] direction[3],
+                              bit [31:0] tmin, bit [31:0] tmax, bit [31:0] id);
+    bit [255:0] beat;
+    beat          = '0;
+    beat[31:0]    = origin[0];
+    beat[63:32]   = origin[1];
+    beat[95:64]   = origin[2];
+    beat[111:96]  = direction[0];
+    beat[127:112] = direction[1];
+    beat[143:128] = direction[2];
+    beat[159:144] = 16'(rng.next32());
+    beat[191:160] = tmin;
+    beat[223:192] = tmax;
+    beat[255:224] = id;
+    mem.write_beat(address, beat);
+  endfunction
+
+  function void write_ray(bit [31:0] address, real origin[3], real direction[3], real tmin,
+                          real tmax, bit [31:0] id = 0);
+    bit  [31:0] origin_raw   [3];
+    bit  [15:0] direction_raw[3];
+    real        norm;
+    norm = chf_shape::length3(direction[0], direction[1], direction[2]);
+    if (norm == 0.0) norm = 1.0;
+    for (int a = 0; a < 3; a++) begin
+      longint d;
+      origin_raw[a] = fix16(origin[a]);
+      d = round_real(direction[a] / norm * 16384.0);
+      if (d > 32767) d = 32767;
+      if (d < -32768) d = -32768;
+      direction_raw[a] = 16'(d);
+    end
+    write_ray_raw(address, origin_raw, direction_raw, fix16(tmin), fix16(tmax), id);
+  endfunction
+
+  // Bytes past the count are filled with noise, which the unit ignores
+  function void write_list(bit [31:0] address, int count, int index[$]);
+    bit [255:0] beat;
+    beat = '0;
+    for (int i = 0; i < 32; i++) beat[8*i+:8] = 8'(rng.next32());
+    beat[7:0] = 8'(count);
+    for (int c = 0; c < 8; c++) if (c < index.size()) beat[8*(c+1)+:8] = 8'(index[c]);
+    for (int c = index.size(); c < 8 && c < count; c++) beat[8*(c+1)+:8] = 8'd0;
+    mem.write_beat(address, beat);
+  endfunction
+
+  // Instances whose box passes near the segment, nearest first
+  function void near_instances(real origin[3], real direction[3], real length, real slack,
+                               ref int found[$]);
+    real best [$];
+    real norm;
+    found.delete();
+    norm = chf_shape::length3(direction[0], direction[1], direction[2]);
+    if (norm == 0.0) norm = 1.0;
+    foreach (instances[n]) begin
+      real closest;
+      closest = 1.0e9;
+      for (real s = 0.0; s <= length; s += 0.25) begin
+        real d;
+        d = box_distance(
+            n,
+            origin[0] + s * direction[0] / norm,
+            origin[1] + s * direction[1] / norm,
+            origin[2] + s * direction[2] / norm
+        );
+        if (d < closest) closest = d;
+      end
+      if (closest <= instances[n].margin_world + slack) begin
+        int position;
+        position = found.size();
+        for (int i = 0; i < found.size(); i++) begin
+          if (closest < best[i]) begin
+            position = i;
+            break;
+          end
+        end
+        found.insert(position, n);
+        best.insert(position, closest);
+      end
+    end
+  endfunction
+endclass
