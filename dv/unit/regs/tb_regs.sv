@@ -297,6 +297,12 @@ module tb_regs;
     return AXI_OKAY;
   endfunction
 
+  // INST_COUNT stores 17 to 31 as 16
+  function automatic logic [31:0] clamp(int offset, logic [31:0] value);
+    if (offset == 'h05C && value[4]) return 32'd16;
+    return value;
+  endfunction
+
   function automatic logic [15:0] head_mask();
     logic [4:0] size;
     size = stored['h014][4:0];
@@ -383,7 +389,7 @@ module tb_regs;
       stored['h034][ERR_REG_REFUSED] = 1'b1;
     end else begin
       unique case (info[offset].access)
-        REG_RW:   stored[offset] = data & info[offset].mask;
+        REG_RW:   stored[offset] = clamp(offset, data & info[offset].mask);
         REG_RW1C: stored[offset] = stored[offset] & ~(data & info[offset].mask);
         default:  ;
       endcase
@@ -774,7 +780,7 @@ module tb_regs;
         fail($sformatf("concurrent read of 0x%03h returned 0x%08h", read_offset, read_data));
       end
       if (write_response !== AXI_OKAY) fail("concurrent write refused");
-      stored[write_offset] = write_data & info[write_offset].mask;
+      stored[write_offset] = clamp(write_offset, write_data & info[write_offset].mask);
     end
     check_outputs();
     read_all();
