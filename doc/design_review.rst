@@ -8,49 +8,153 @@ Chiffonade-RTU design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row gives a failing case against the first
 plan, its severity, the fix now in the design, and the test or run that
-covers it. A test named here is in ``dv/top/tests.list`` or a unit test
-directory under ``dv/unit/``, and its state is the state given in the README's
-known issues.
+covers it. Tests are top-level tests of ``dv/top/tests.list`` unless a unit
+test directory (``dv/unit/<name>``) or another target is named. The state of
+every test is given by ``make test``, and the README lists any test that
+does not pass.
 
 The following table gives the findings.
 
-=== ============================================= ======== ============================================= ====================================
-Row Failing case                                  Severity Fix                                           Covered by
-=== ============================================= ======== ============================================= ====================================
-R1  Commit copies into the sampler-lane tables    High     Copy tokens, 16 pseudo-passes issued by the   TBD
-    were placed in empty issue slots behind a              scheduler, each with an issue slot and a
-    FIFO whose backlog fills every bubble, so               FIFO credit, writing one record at chf_box
-    record writes met transform reads of old-epoch         and chf_xform and one invalidate at
-    passes and rays left their epoch                       chf_bcache
-R2  Staging registers stayed writable while a     High     STAGING_BUSY with SLVERR on staging writes    TBD
-    commit still read them, so a write meant for           and on a second COMMIT until the tokens
-    epoch N+1 leaked into epoch N                          have passed
-R3  A replay needed the pending mask at issue but High     An issue copy of the mask beside t in         TBD
-    only the fold RAM held it, behind a port used          chf_rayq; chf_fold keeps its own mask and
-    by another pass                                        decides exactly-once folding
-R4  A merge in an MSHR's freeing cycle, and a     High     A lookup in the freeing cycle sees the line   TBD
-    wake-up in the cycle a pass group returned to          or joins that cycle's wake vector; the slot's
-    park, were lost and the ray parked for ever            next state comes from return, wake vector and
-                                                           wake flag together
-R5  sqrt(d^2 - y^2) of a negative number when     High     y = 0 and h = d for such a step, in the       TBD
-    d >= 2 d_prev, common after a loose box bound          specification, both models and the RTL
-R6  Waiter bits left by a freed slot marked its   High     Freeing a slot clears its waiter bits; a      TBD
-    next ray with a memory error when an unrelated         failed fill installs an error line, so only
-    fill failed                                            rays that hit it fail
-R7  An epoch retired while a fetched job naming   High     Each fetched job holds a reference until its  TBD
-    it waited behind a job for a future epoch              admission ends; retirement also waits for
-                                                           every job posted before the later commit to
-                                                           be fetched
-R8  Results had no flow control although nothing  High     Per-slot result RAM and a done queue as deep  TBD
-    after the pass FIFO may stall, so results were         as the slot count; the slot is freed when its
-    lost under write back-pressure                         write is accepted
-R9  Step rate did not close at four ways (about   High     Eight ways, one 128 x 64 sub-bank per way     TBD
-    0.71 to 0.75 steps per cycle)                          and parity bank; fill beats wait for an idle
-                                                           way, with a bounded wait
-R10 Waking every full-file waiter and flushing    High     Each freed MSHR is reserved for one full-file TBD
-    the indirection cache at each commit stalled           waiter, round-robin; a commit invalidates one
-    steps for hundreds of cycles                           indirection address range
-R11 Four-port tag and MSHR compare plus           Medium   Compare and register in one stage, allocate   TBD
-    allocation in one cycle was about 2.6 ns               one MSHR per cycle in the next with a bypass
-                                                           compare; other primary misses replay
-=== ============================================= ======== ============================================= ====================================
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Commit copies into the sampler-lane tables were placed in empty issue
+       slots behind a FIFO whose backlog fills every bubble, so record writes
+       met transform reads of old-epoch passes and rays left their epoch
+     - High
+     - Copy tokens, 16 pseudo-passes issued by the scheduler, each with an
+       issue slot and a FIFO credit, writing one record at chf_box and
+       chf_xform and one invalidate at chf_bcache
+     - ``commit_in_flight``
+   * - R2
+     - Staging registers stayed writable while a commit still read them, so a
+       write meant for epoch N+1 leaked into epoch N
+     - High
+     - STAGING_BUSY, with SLVERR on staging writes and on a second COMMIT
+       until the tokens have passed
+     - ``staging_busy``
+   * - R3
+     - A replay needed the pending mask at issue but only the fold RAM held
+       it, behind a port used by another pass
+     - High
+     - An issue copy of the mask beside t in chf_rayq. chf_fold keeps its own
+       mask and decides exactly-once folding
+     - ``split_replay``, ``dv/unit/fold``
+   * - R4
+     - A merge in an MSHR's freeing cycle, and a wake-up in the cycle a pass
+       group returned to park, were lost and the ray parked for ever
+     - High
+     - A lookup in the freeing cycle sees the line or joins that cycle's wake
+       vector. The slot's next state comes from return, wake vector and wake
+       flag together
+     - ``make model`` (pipeline model), ``mshr_full``, ``backpressure``,
+       ``random`` with the cycle watchdog, ``dv/unit/bcache``
+   * - R5
+     - sqrt(d^2 - y^2) of a negative number when d >= 2 d_prev, common after
+       a loose box bound
+     - High
+     - y = 0 and h = d for such a step, in the specification, both models and
+       the RTL
+     - ``torus_hole``, ``dv/unit/cone``, scene ``shapes_small``
+   * - R6
+     - Waiter bits left by a freed slot marked its next ray with a memory
+       error when an unrelated fill failed
+     - High
+     - Freeing a slot clears its waiter bits. A failed fill installs an error
+       line, so only rays that hit it fail
+     - ``fill_error_reuse``, ``make model`` (message model)
+   * - R7
+     - An epoch retired while a fetched job naming it waited behind a job for
+       a future epoch
+     - High
+     - Each fetched job holds a reference until its admission ends.
+       Retirement also waits for every job posted before the later commit to
+       be fetched
+     - ``epoch_wait``
+   * - R8
+     - Results had no flow control although nothing after the pass FIFO may
+       stall, so results were lost under write back-pressure
+     - High
+     - Per-slot result RAM and a done queue as deep as the slot count. The
+       slot is freed when its write is accepted
+     - ``write_hold``, ``abort_running``, ``dv/unit/result``
+   * - R9
+     - The step rate did not close at four ways (about 0.71 to 0.75 steps
+       per cycle)
+     - High
+     - Eight ways, one 128 x 64 sub-bank per way and parity bank. Fill beats
+       wait for an idle way, with a bounded wait
+     - ``perf`` (``make perf``), ``split_replay``
+   * - R10
+     - Waking every full-file waiter, and flushing the indirection cache at
+       each commit, stalled steps for hundreds of cycles
+     - High
+     - Each freed MSHR is reserved for one full-file waiter, round-robin. A
+       commit invalidates one indirection address range
+     - ``mshr_full``, ``commit_perf`` (``make perf``)
+   * - R11
+     - Four-port tag and MSHR compare plus allocation in one cycle was about
+       2.6 ns
+     - Medium
+     - Compare and register in one stage, allocate one MSHR per cycle in the
+       next with a bypass compare. Other primary misses replay
+     - ``four_miss``, ``make synth-unit UNIT=chf_bcache``
+
+2 Protocol model findings
+=========================
+
+The Murphi models of the brick cache protocol found five faults in the rules
+of the plan. Each is described with its trace in the protocol models
+document, section 6, and is fixed by the rule named there.
+
+The following table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 25 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - An aborted ray still in the full-file mask is granted a reservation
+       after its last pass, and its slot is freed holding it
+     - High
+     - Issue clears the ray's full-file bit, and freeing a slot drops its
+       reservation
+     - ``make model``, ``proto_c1``
+   * - C2
+     - A released reservation leaves an MSHR free while another ray waits in
+       the full-file mask, a deadlock at three rays and two MSHRs
+     - High
+     - A released reservation passes to another full-file waiter, which is
+       woken
+     - ``make model``, ``proto_c2``
+   * - C3
+     - An MSHR freed at its invalidate receives the old fill, which fills a
+       fresh allocation of the same slot with stale data
+     - High
+     - A poisoned MSHR stays allocated until its fill has returned and drops
+       the beats
+     - ``make model``, ``proto_c3``, ``invalidate_inflight``
+   * - C4
+     - A primary miss finds a free MSHR but every way of its set held by a
+       live MSHR, and the plan gives no outcome
+     - Medium
+     - The miss waits on one of those MSHRs and allocates nothing
+     - ``make model``, ``proto_c4``
+   * - C5
+     - A ray joins the full-file mask in the cycle the last beat frees an
+       MSHR, and the reservation pick misses it
+     - High
+     - The reservation is picked after that cycle's joins
+     - ``make model``, ``proto_c5``

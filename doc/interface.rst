@@ -211,7 +211,9 @@ the next epoch that can reach it. The invalidate list (up to 16 atlas slots)
 and the indirection range (IND_INVAL_BASE, IND_INVAL_LINES lines) of an epoch
 are applied to the brick cache before any ray of that epoch is issued. An
 invalidation removes the cached copy and also discards a fill of that slot or
-line that is in flight, so a later ray reads the new content from memory.
+line that is in flight, so a later ray reads the new content from memory. The
+list may also name a slot whose content has not changed, which is then
+simply read again.
 
 3.4 Abort
 ---------

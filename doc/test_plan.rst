@@ -132,6 +132,9 @@ Slow range           A fixed latency for reads of an address range
 Forbidden range      Any read of the range after a given cycle is an error
 ``capture_at_ar``    Read data is taken at AR, so a later rewrite stays invisible to
                      a fill already in flight
+Read hold            Reads of an address range accepted while the hold is set wait until
+                     the test releases them, one at a time oldest first or all at once
+``log_reads``        Every read burst is kept with its AR and last-beat cycles
 ==================== ================================================================
 
 2 Running
@@ -274,6 +277,63 @@ perf              Step rate at the target conditions (section 5)
 commit_perf       Commit latency and throughput around a commit (section 5)
 ================= ==========================================================================
 
+3.4 Cache protocol races
+------------------------
+
+The Murphi models of the brick cache found five counterexamples, C1 to C5 in
+section 6 of the brick cache protocol models. Each test below drives one of
+them at the top level on a single asset of 8 x 8 x 2 bricks, in which brick e
+starts on atlas slot e and so sits in set e mod 16. Eight warm-up rays, one
+per indirection line, use the bricks of set 15 first, so that later misses are
+brick misses only. Brick fills are held in the memory model and released one
+at a time, which fills the MSHR file or the ways of a set as in the trace. The
+MSHR and way counts are taken from CONFIG. Where the trace ends in a state
+inside the cache, the test checks its consequence at the ports: the number of
+brick fills outstanding, the reads that follow a release and the progress of
+the other rays. Each test then runs a job on fresh bricks and ends with the
+scoreboard, watchdog and completion checks.
+
+The following table lists the tests.
+
+========= ==========================================================================
+Test      Stimulus and checks
+========= ==========================================================================
+proto_c1  A job fills the MSHR file and parks rays on four more bricks in the
+          full-file mask. One of its slots is invalidated, so that its rays replay
+          into the mask, and the job is aborted. The dropped fill and then the
+          job's other fills are released. Survivors admitted before the abort must
+          take back every MSHR while their own fills are held, and the invalidated
+          brick must be read again afterwards
+proto_c2  Three holder jobs take every MSHR, 24 waiters park in the full-file mask
+          and one invalidate poisons all 16 MSHRs. The dropped fills return 20
+          cycles apart while the holder jobs are aborted at three points of that
+          train. The waiters must take back every MSHR while their fills are held,
+          and every waiter finishes
+proto_c3  A fill is held while its rays leave by abort, the epoch retires, and the
+          brick is rewritten and named in the next epoch's invalidate list. New
+          rays miss at once and must issue a second read beside the held one. The
+          old response returns first, and no new ray may finish on it. The results
+          must match the rewritten brick, and a dry run of the model shows that the
+          rewrite changes them
+proto_c4  Nine bricks of one set of eight ways miss with memory stalled. Exactly
+          eight fills are issued, at most eight fills of the set are outstanding at
+          any cycle, the ninth brick is read only after a fill has returned, and
+          every ray finishes
+proto_c5  Fifteen MSHRs hold poisoned fills without waiters, so one more fill fills
+          the file. A probe ray's record and the last beat of that fill are
+          released at offsets swept in one-cycle steps across the probe's
+          allocation, 41 trials. Every probe must read its brick while the
+          poisoned fills are held, and the sweep must contain probes that allocate
+          at once and probes that are woken by the free
+========= ==========================================================================
+
+Three of the traces end in a state that the ports do not show: a reservation
+held by a freed ray slot (C1), a released reservation (C2) and a join in the
+freeing cycle (C5). In C2 the unit alone decides whether an aborted holder
+returns with a reservation, so the staggered aborts make the case likely but
+cannot confirm it. In C5 the boundary between the two kinds of probe lies
+inside the sweep, and the trial on it is the join in the freeing cycle.
+
 4 Cover points
 ==============
 
@@ -398,6 +458,7 @@ R8 results under write back-pressure        abort_running, write_hold
 R9 step rate                                perf
 R10 full-file waiters, commit throughput    mshr_full, commit_perf
 R11 four misses in one pass                 four_miss
+Cache model counterexamples C1 to C5        proto_c1 to proto_c5
 =========================================== ================================================
 
 8 Interpretations
@@ -430,6 +491,10 @@ reading below.
   any order across IDs allows. Only random tests use it.
 * The status words of different jobs may be written out of ring order.
   Only RING_HEAD is checked for ring order.
+* A slot whose content has not changed may be named in an invalidate list
+  while an epoch that reaches it is live. It only removes the cached copy and
+  poisons a fill in flight, so results do not change. The protocol tests use
+  it to poison MSHRs.
 
 9 Status
 ========

@@ -20,6 +20,7 @@ rtl/chf_xform/chf_xform.sv
 rtl/chf_xform/chf_xform_lane.sv
 rtl/chf_bcache/chf_bcache.sv
 rtl/chf_bcache/chf_bcache_banks.sv
+rtl/chf_bcache/chf_bcache_first.sv
 rtl/chf_bcache/chf_bcache_lines.sv
 rtl/chf_bcache/chf_bcache_miss.sv
 rtl/chf_bcache/chf_bcache_mshr.sv

@@ -129,9 +129,9 @@ def top_plan(builds, tests):
     return plan
 
 
-def top_tests():
+def top_tests(name="tests.list"):
     tests = []
-    for line in read_list(Path("dv") / "top" / "tests.list", []):
+    for line in read_list(Path("dv") / "top" / name, []):
         line, _, post = line.partition("|")
         fields = line.split()
         if len(fields) < 2:
@@ -202,7 +202,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", help="run one unit test directory")
     parser.add_argument("--top", help="run one top-level test")
-    parser.add_argument("--perf", action="store_true", help="run the performance test")
+    parser.add_argument("--perf", action="store_true", help="run dv/top/perf.list")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--build", default="full")
     parser.add_argument("--plusargs", default="")
@@ -217,9 +217,10 @@ def main():
         if not (Path("dv") / "unit" / args.unit).is_dir():
             raise SystemExit(f"dv/unit/{args.unit} does not exist")
         plan = unit_plan(args.unit)
-    elif args.top or args.perf:
-        test = "perf" if args.perf else args.top
-        plan = top_plan([args.build], [(test, args.seed, extra, [], None)])
+    elif args.perf:
+        plan = top_plan([args.build], top_tests("perf.list"))
+    elif args.top:
+        plan = top_plan([args.build], [(args.top, args.seed, extra, [], None)])
     else:
         plan = []
         for directory in sorted((Path("dv") / "unit").glob("*/")):

@@ -16,8 +16,11 @@ class chf_read_burst;
   int                  next_beat;
   int unsigned         order;
   longint              ready_cycle;
-  bit          [255:0] data        [];
-  bit          [  1:0] resp        [];
+  longint              accept_cycle;
+  longint              done_cycle;
+  bit                  held;
+  bit          [255:0] data         [];
+  bit          [  1:0] resp         [];
 
   // Data is taken at AR so that a rewrite after the request stays invisible
   function bit [255:0] capture_data(int beat, chf_mem_model mem, bit at_ar);
@@ -75,6 +78,10 @@ class chf_axi_slave;
   bit                       w_waiting;
   longint                   w_wait_start;
   int unsigned              write_count;
+  // Reads taken by a hold, oldest first, and the read log of the protocol tests
+  chf_read_burst            held_reads            [$];
+  chf_read_burst            read_log              [$];
+  bit                       log_reads;
 
   // Observations
   bit                [31:0] watch_low;
@@ -90,11 +97,12 @@ class chf_axi_slave;
   longint                   write_hold_cycles;
 
   function new(virtual chf_axi_if vif, virtual chf_tb_if tb, chf_mem_model mem, bit [63:0] seed);
-    this.vif = vif;
-    this.tb  = tb;
-    this.mem = mem;
-    rng      = new(seed);
-    observer = null;
+    this.vif  = vif;
+    this.tb   = tb;
+    this.mem  = mem;
+    rng       = new(seed);
+    observer  = null;
+    log_reads = 0;
     watch(0, 0);
     clear_observations();
     reset_state();
@@ -106,6 +114,7 @@ class chf_axi_slave;
     w_queue.delete();
     b_queue.delete();
     b_ready_at.delete();
+    held_reads.delete();
     r_current         = null;
     r_presenting      = 0;
     watch_outstanding = 0;
@@ -171,6 +180,42 @@ class chf_axi_slave;
 
   function int outstanding_reads();
     return reads.size();
+  endfunction
+
+  // ==========================================================================
+  // Held reads
+  // ==========================================================================
+
+  function bit in_range(chf_read_burst burst, bit [31:0] low, bit [31:0] high);
+    return burst.address >= low && burst.address < high;
+  endfunction
+
+  function int held_count(bit [31:0] low = 0, bit [31:0] high = '1);
+    int count;
+    count = 0;
+    foreach (held_reads[i]) if (in_range(held_reads[i], low, high)) count++;
+    return count;
+  endfunction
+
+  // Oldest held burst in the range, or null
+  function chf_read_burst release_read(bit [31:0] low = 0, bit [31:0] high = '1);
+    foreach (held_reads[i]) begin
+      if (in_range(held_reads[i], low, high)) begin
+        chf_read_burst burst;
+        burst      = held_reads[i];
+        burst.held = 0;
+        held_reads.delete(i);
+        return burst;
+      end
+    end
+    return null;
+  endfunction
+
+  function int release_reads(bit [31:0] low = 0, bit [31:0] high = '1);
+    int count;
+    count = 0;
+    while (release_read(low, high) != null) count++;
+    return count;
   endfunction
 
   function bit idle();
@@ -252,7 +297,7 @@ class chf_axi_slave;
     end
     oldest = null;
     foreach (reads[i]) begin
-      if (reads[i].ready_cycle <= tb.cycle) begin
+      if (!reads[i].held && reads[i].ready_cycle <= tb.cycle) begin
         ready.push_back(reads[i]);
         if (oldest == null || reads[i].order < oldest.order) oldest = reads[i];
       end
@@ -279,6 +324,7 @@ class chf_axi_slave;
       r_current.next_beat++;
       r_presenting = 0;
       if (r_current.next_beat == r_current.beats) begin
+        r_current.done_cycle = cycle;
         if (watched(r_current.address)) watch_outstanding--;
         foreach (reads[i]) begin
           if (reads[i] == r_current) begin
@@ -364,15 +410,18 @@ class chf_axi_slave;
     chf_read_burst burst;
     int            latency;
     int            slow;
-    burst         = new();
-    burst.id      = ar.id;
-    burst.address = {ar.addr[31:5], 5'd0};
-    burst.beats   = int'(ar.len) + 1;
-    burst.data    = new[burst.beats];
-    burst.resp    = new[burst.beats];
-    burst.order   = read_order++;
-    latency       = random_latency ? rng.range(latency_min, latency_max) : read_latency;
-    slow          = mem.slow_latency(burst.address, 32 * burst.beats);
+    burst              = new();
+    burst.id           = ar.id;
+    burst.address      = {ar.addr[31:5], 5'd0};
+    burst.beats        = int'(ar.len) + 1;
+    burst.data         = new[burst.beats];
+    burst.resp         = new[burst.beats];
+    burst.order        = read_order++;
+    burst.accept_cycle = cycle;
+    burst.done_cycle   = -1;
+    burst.held         = mem.read_held(burst.address, 32 * burst.beats);
+    latency            = random_latency ? rng.range(latency_min, latency_max) : read_latency;
+    slow               = mem.slow_latency(burst.address, 32 * burst.beats);
     if (slow >= 0) latency = slow;
     burst.ready_cycle = cycle + longint'(latency);
     for (int i = 0; i < burst.beats; i++) begin
@@ -383,6 +432,8 @@ class chf_axi_slave;
     end
     mem.check_forbidden(burst.address, 32 * burst.beats, cycle);
     reads.push_back(burst);
+    if (burst.held) held_reads.push_back(burst);
+    if (log_reads) read_log.push_back(burst);
     reads_accepted++;
     if (watched(burst.address)) begin
       watch_hits++;

@@ -89,6 +89,7 @@ class chf_mem_model;
   chf_range             write_errors[$];
   chf_range             slow_ranges [$];
   chf_range             forbidden   [$];
+  chf_range             read_holds  [$];
   chf_write_rec         writes      [$];
   bit                   keep_log                  = 1;
 
@@ -97,6 +98,7 @@ class chf_mem_model;
     write_errors.delete();
     slow_ranges.delete();
     forbidden.delete();
+    read_holds.delete();
   endfunction
 
   // ==========================================================================
@@ -189,6 +191,29 @@ class chf_mem_model;
     range.from_cycle = from_cycle;
     forbidden.push_back(range);
     return range;
+  endfunction
+
+  // Reads accepted while a hold covers them wait until the test releases them
+  function chf_range add_read_hold(bit [31:0] low, bit [31:0] high);
+    chf_range range;
+    range = new(low, high);
+    read_holds.push_back(range);
+    return range;
+  endfunction
+
+  // Reads already held stay held
+  function void drop_read_hold(chf_range range);
+    foreach (read_holds[i]) begin
+      if (read_holds[i] == range) begin
+        read_holds.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function bit read_held(bit [31:0] address, int unsigned bytes);
+    foreach (read_holds[i]) if (read_holds[i].overlaps(address, bytes)) return 1;
+    return 0;
   endfunction
 
   function bit [1:0] read_resp(bit [31:0] address, int unsigned bytes = 32);

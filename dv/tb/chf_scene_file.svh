@@ -223,6 +223,24 @@ class chf_scene_test extends chf_test;
     $fclose(file);
   endfunction
 
+  // Whole-run figures, cold misses and the tail of the last job included
+  task report_stats();
+    bit  [31:0] totals[14];
+    real        steps;
+    env.read_stats(totals);
+    steps = real'(totals[1]);
+    if (steps == 0.0 || totals[0] == 0) begin
+      tb_error("no steps or cycles counted for the scene");
+      return;
+    end
+    tb_metric("scene_steps_per_cycle", steps / real'(totals[0]));
+    tb_metric("scene_passes_per_step", real'(totals[2]) / steps);
+    tb_metric("scene_two_pass_per_step", real'(totals[3]) / steps);
+    tb_metric("scene_replays_per_step", real'(totals[4]) / steps);
+    tb_metric("scene_conflicts_per_step", real'(totals[9]) / steps);
+    tb_metric("scene_hit_rate", (totals[6] != 0) ? real'(totals[7]) / real'(totals[6]) : 0.0);
+  endtask
+
   virtual task run();
     int file;
     model_only = $test$plusargs("model_only");
@@ -247,9 +265,11 @@ class chf_scene_test extends chf_test;
     end else begin
       env.model.smooth_build = !$test$plusargs("stripped");
     end
+    if (!model_only && env.stats) env.reg_write_ok(REG_STAT_CLEAR, 32'h1);
     load(file);
     $fclose(file);
     check_expected();
+    if (!model_only && env.stats && $test$plusargs("measure")) report_stats();
     if (model_path != "") write_dump(model_path, 1);
     if (dump_path != "" && !model_only) write_dump(dump_path, 0);
     tb_info($sformatf("scene %s: %0d jobs", path, file_jobs.size()));

@@ -56,6 +56,7 @@ endclass
 `include "chf_tests_epoch.svh"
 `include "chf_tests_fault.svh"
 `include "chf_tests_perf.svh"
+`include "chf_tests_protocol.svh"
 
 // ============================================================================
 // Test selection
@@ -67,6 +68,7 @@ function automatic chf_test create_test(string name);
   if (test == null) test = create_epoch_test(name);
   if (test == null) test = create_fault_test(name);
   if (test == null) test = create_perf_test(name);
+  if (test == null) test = create_protocol_test(name);
   if (test == null && name == "scene") begin
     chf_scene_test scene;
     scene = new(name);
