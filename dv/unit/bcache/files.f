@@ -1,0 +1,1 @@
+dv/unit/bcache/tb_bcache.sv
