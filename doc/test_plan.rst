@@ -502,9 +502,10 @@ reading below.
 Every test of ``tests.list`` and ``perf.list`` was run against the current
 top level of the full and the stripped build, and every one passes, as do
 further seeds of ``random``, ``backpressure``, ``reset_traffic``,
-``abort_running`` and ``commit_in_flight``. The regression takes one to two
-minutes on eight cores for both builds. The following table gives the
-measurements of ``perf.list`` in the full build.
+``abort_running`` and ``commit_in_flight``. The top-level runs take one to
+two minutes on eight cores for both builds, after the compiles. The
+following table gives the measurements of ``perf.list`` in the full build,
+taken by ``make perf``.
 
 =========================== ===========
 Metric                      Value

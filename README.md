@@ -72,8 +72,64 @@ NumPy, and for the flow targets OpenROAD with the ASAP7 platform.
 
 ## Measured results
 
-RESULTS_PLACEHOLDER
+The figures below were measured in this repository. Each names the target
+that produced it.
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Ray-steps per cycle, 256 rays in flight, 8-candidate lists, 200-cycle memory latency | at least 0.8 | 1.00 (256 rays in flight, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf` |
+| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.81, 1.10 passes per step, 0.10 replays per step | `make perf`, test `scene` with `+measure` |
+| First new-epoch ray admitted after a commit | at most 16 cycles | 4 cycles | `make perf`, test `commit_perf` |
+| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 of steady state | `make perf`, test `commit_perf` |
+| Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seed 4 |
+| Results equal to the bit-exact models | every ray | every ray of every baked scene | `make test` |
+| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis | not negative | +386 ps (chf_cone) to +1,474 ps (chf_regs), ten units | `make synth-unit UNIT=<unit>` |
+
+Both builds pass `make lint`, `make test` and `make elab`. The Murphi models
+pass `make model` in about three minutes.
 
 ## Known issues
 
-KNOWN_PLACEHOLDER
+Each line is a missed target, a check not yet run, or a known weakness.
+
+- `make pnr` has not been run, and `make synth` on the full-size design did
+  not finish within 30 minutes. Both also stop at the flow's limit on inferred
+  memories, because the pass FIFO of `chf_box` (32 x 643 bits) and one delay
+  line of `chf_cone` (29 x 164 bits) are flop arrays over 4,096 bits. The
+  unit timing figures above were taken with that limit raised for those two
+  units. chf_bcache has not been timed. The netlist reset check in Icarus has
+  not been run.
+- Coverage, formal (SymbiYosys) and mutant targets are not yet part of the
+  build. Assertions sit inside `ifndef SYNTHESIS`, which read_slang defines,
+  so a formal flow needs its own guard for the one-expression properties.
+- The step loop from pick to write-back is 114 cycles against the plan's
+  budget of about 60, 60 of them in chf_cone (reciprocal, square root and
+  aperture quotient in series). At 256 rays this costs no throughput, but it
+  limits the 64-ray layout build to about 0.55 steps per cycle.
+- The `perf` test's scene selects at most one candidate per step, so it does
+  not exercise two-pass steps or bank conflicts. The baked `perf.scene` does
+  and is reported above as a whole-run figure. The hit-rate figure can read
+  slightly above 1, because the counters are read one register at a time.
+- On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
+  4 LSB (96.9%). These are rays near the y and h rule's discontinuity at
+  d = 2 d_prev, which the specification fixes.
+- The pass FIFO is 20.6 kbit of flops, because it takes two pushes and a
+  first-word fall-through pop per cycle.
+- The copy-token record path from the pass stage through the staging-bank
+  select in chf_epoch into the slot-table write is combinational across two
+  units and has not been timed at the top level.
+- The trilinear x and y interpolations each sum two narrow products in one
+  stage.
+- No test has reached 32 reads outstanding (cover `c_reads_full`, 21 seen),
+  and an abort in the cycle in which a job closes its admission is not
+  reached by any test.
+- The directed tests of the protocol model cases (`proto_c1` to `proto_c5`)
+  have only been run against the fixed design. Cache states such as a
+  reservation held by a freed slot are not visible at the ports, so those
+  tests check the consequence (every ray finishes, every MSHR is used again).
+- chf_bcache meets three rules of the protocol models in a delayed form: a
+  freed or released MSHR is reserved for a full-file waiter one to two cycles
+  later from a registered pick (no ray without a reservation may allocate
+  meanwhile), and a pass group issued before a grant can use the
+  reservation. The models were not rerun with that timing.
+- `make ci` takes about 12 minutes on eight cores, above the ten-minute aim.
