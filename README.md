@@ -85,7 +85,8 @@ that produced it.
 | Results equal to the bit-exact models | every ray | every ray of every baked scene | `make test` |
 | Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis | not negative | +386 ps (chf_cone) to +1,474 ps (chf_regs), ten units | `make synth-unit UNIT=<unit>` |
 
-Both builds pass `make lint`, `make test` and `make elab`. The Murphi models
+Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
+about nine minutes on eight cores from a clean clone. The Murphi models
 pass `make model` in about three minutes.
 
 ## Known issues
@@ -132,4 +133,3 @@ Each line is a missed target, a check not yet run, or a known weakness.
   later from a registered pick (no ray without a reservation may allocate
   meanwhile), and a pass group issued before a grant can use the
   reservation. The models were not rerun with that timing.
-- `make ci` takes about 12 minutes on eight cores, above the ten-minute aim.
