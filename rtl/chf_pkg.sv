@@ -134,6 +134,28 @@ package chf_pkg;
     return ceil_log2(n);
   endfunction
 
+  // Min tree shape: level l holds ceil(n / 2^l) operands, and an odd level
+  // passes its first operand straight up, as delayedFold does in the Clash
+  // library (Clash.Explicit.Signal.Delayed)
+  function automatic int unsigned tree_level_size(int unsigned n, int unsigned level);
+    return (n + (1 << level) - 1) >> level;
+  endfunction
+
+  function automatic int unsigned tree_level_count(int unsigned n);
+    int unsigned levels;
+    levels = 0;
+    while (tree_level_size(n, levels) > 1) levels++;
+    return levels;
+  endfunction
+
+  // First node of a level when the levels are stored one after another
+  function automatic int unsigned tree_level_offset(int unsigned n, int unsigned level);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned l = 0; l < level; l++) offset += tree_level_size(n, l);
+    return offset;
+  endfunction
+
   // Every RAM wrapper: macro read register plus output register
   localparam int unsigned RAM_READ_LATENCY = 2;
 
@@ -801,19 +823,19 @@ package chf_pkg;
   localparam int unsigned STAT_COUNTERS = 14;
 
   typedef enum int unsigned {
-    STAT_CYCLES    = 0,
-    STAT_STEPS     = 1,
-    STAT_PASSES    = 2,
-    STAT_TWO_PASS  = 3,
-    STAT_REPLAYS   = 4,
-    STAT_TOKENS    = 5,
-    STAT_LOOKUPS   = 6,
-    STAT_HITS      = 7,
-    STAT_MISSES    = 8,
-    STAT_CONFLICTS = 9,
-    STAT_RAYS      = 10,
-    STAT_FILLS     = 11,
-    STAT_ADMITS    = 12,
+    STAT_CYCLES      = 0,
+    STAT_STEPS       = 1,
+    STAT_PASSES      = 2,
+    STAT_TWO_PASS    = 3,
+    STAT_REPLAYS     = 4,
+    STAT_TOKENS      = 5,
+    STAT_LOOKUPS     = 6,
+    STAT_HITS        = 7,
+    STAT_MISSES      = 8,
+    STAT_CONFLICTS   = 9,
+    STAT_RAYS        = 10,
+    STAT_FILLS       = 11,
+    STAT_ADMITS      = 12,
     STAT_COMMIT_WAIT = 13
   } stat_index_e;
 

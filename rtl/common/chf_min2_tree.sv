@@ -19,27 +19,9 @@ module chf_min2_tree #(
   // Tree shape
   // ==========================================================================
 
-  // Same shape as chf_min_tree: an odd level passes its first pair straight up
-  function automatic int unsigned level_size(int unsigned level);
-    return (N + (1 << level) - 1) >> level;
-  endfunction
-
-  function automatic int unsigned level_count();
-    int unsigned levels;
-    levels = 0;
-    while (level_size(levels) > 1) levels++;
-    return levels;
-  endfunction
-
-  function automatic int unsigned level_offset(int unsigned level);
-    int unsigned offset;
-    offset = 0;
-    for (int unsigned l = 0; l < level; l++) offset += level_size(l);
-    return offset;
-  endfunction
-
-  localparam int unsigned LATENCY = level_count();
-  localparam int unsigned NODES = level_offset(LATENCY + 1);
+  // Shape shared with every min tree, from the package
+  localparam int unsigned LATENCY = chf_pkg::tree_level_count(N);
+  localparam int unsigned NODES = chf_pkg::tree_level_offset(N, LATENCY + 1);
 
   // A lone input has no second value, so it is paired with the largest one
   localparam logic signed [WIDTH-1:0] LARGEST = {1'b0, {(WIDTH - 1) {1'b1}}};
@@ -68,10 +50,10 @@ module chf_min2_tree #(
   assign valid_q[0] = valid_i;
 
   for (genvar l = 0; l < LATENCY; l++) begin : g_level
-    localparam int unsigned IN_BASE = level_offset(l);
-    localparam int unsigned OUT_BASE = level_offset(l + 1);
-    localparam int unsigned ODD = level_size(l) & 1;
-    localparam int unsigned PAIRS = level_size(l) >> 1;
+    localparam int unsigned IN_BASE = chf_pkg::tree_level_offset(N, l);
+    localparam int unsigned OUT_BASE = chf_pkg::tree_level_offset(N, l + 1);
+    localparam int unsigned ODD = chf_pkg::tree_level_size(N, l) & 1;
+    localparam int unsigned PAIRS = chf_pkg::tree_level_size(N, l) >> 1;
 
     if (ODD != 0) begin : g_pass
       always_ff @(posedge clk_i) begin
