@@ -408,7 +408,9 @@ The grid of an instance is 2^Lx by 2^Ly by 2^Lz bricks, L from 0 to 7, and
 one grid unit is one brick. The box must contain the instance's geometry, and
 the margin must not exceed the distance that a sample of the instance can
 represent, so that a candidate beyond its margin may be bounded by its box
-alone. The margin must be below 2^31.
+alone. The grid must extend at least the margin beyond the instance's
+surface, so that every point outside the grid is at least the margin away
+from the geometry. The margin must be below 2^31.
 
 4.7 Brick
 ---------
@@ -520,7 +522,9 @@ For a selected candidate, the grid coordinate on axis a is
 exactly (41 bits), where M are the raw coefficients and TR the raw
 translation. G is s.16 in grid units. The candidate is outside its grid if,
 on any axis, G_a < 0 or G_a >= 2^(16 + L_a). An outside candidate's value is
-its box bound B.
+its MARGIN, as for an absent brick (section 6.5). The box bound would be wrong
+here, because a point can lie inside a rotated instance's world box and far
+from its grid, where B = 0 would read as a hit.
 
 Otherwise the brick index is I_a = G_a >> 16, the fraction is
 F_a = G_a & 0xFFFF, and with S_a = 7 * F_a the in-brick cell is

@@ -275,7 +275,8 @@ class Placement:
             raise SystemExit(f"{asset.shape.name}: baked shape leaves its box")
 
         # Every position in the box must lie inside the grid, and with a full grid
-        # every selectable one, because a box bound of 0 would read as a hit
+        # every selectable one. A tight asset covers its box alone, so that
+        # selected positions beyond it reach the outside-grid rule
         reach = 0.0 if asset.tight else self.margin_world
         lo = np.array(self.box_min) / 65536.0 - reach
         hi = np.array(self.box_max) / 65536.0 + reach

@@ -324,11 +324,11 @@ def brick_value(brick, cell, weight, dist_scale):
     return (trilinear(sample, weight) * dist_scale) >> 12
 
 
-def candidate_value(epoch, memory, atlas_base, instance, p, bound, events):
+def candidate_value(epoch, memory, atlas_base, instance, p, events):
     g = grid_coord(instance, p)
     if not inside_grid(instance, g):
         events.add("outside_grid")
-        return bound
+        return instance.margin
 
     brick, cell, weight = zip(*(cell_weight(value) for value in g))
 
@@ -363,7 +363,7 @@ def step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events
 
         # 6.3 selected when B <= MARGIN, else B joins the box floor F
         if bound <= instance.margin:
-            values.append(candidate_value(epoch, memory, atlas_base, instance, p, bound, events))
+            values.append(candidate_value(epoch, memory, atlas_base, instance, p, events))
         else:
             box_floor = min(box_floor, bound)
 
@@ -643,7 +643,7 @@ def float_job(job, smooth_build=True):
             entry_index = (table.ind_offset[which] + brick[:, 0] + (brick[:, 1] << log2[:, 0])
                            + (brick[:, 2] << (log2[:, 0] + log2[:, 1])))
 
-            value = np.where(outside, bound, table.margin[which])
+            value = table.margin[which].copy()
             lookup = selected & ~outside
             if lookup.any():
                 entry = atlas.lookup(entry_index[lookup])

@@ -236,7 +236,7 @@ class chf_ref_model;
   // ==========================================================================
 
   // Returns 0 on a read error of the indirection line or the brick
-  function bit candidate_value(chf_epoch epoch, int index, longint position[3], longint bound,
+  function bit candidate_value(chf_epoch epoch, int index, longint position[3],
                                chf_ray_result result, output longint value);
     longint        coefficient   [3] [3];
     longint        grid          [3];
@@ -282,11 +282,11 @@ class chf_ref_model;
                   coefficient[a][2] * position[2]) >>> 10) + translate[a];
     end
 
-    // Outside the grid the box bound stands in (section 6.4)
+    // Outside the grid the margin stands in (section 6.4)
     for (int a = 0; a < 3; a++) begin
       if (grid[a] < 0 || grid[a] >= (64'sd1 <<< (16 + log2[a]))) begin
         result.outside_grid = 1;
-        value = bound;
+        value = margin;
         return 1;
       end
     end
@@ -499,7 +499,7 @@ class chf_ref_model;
       for (int c = 0; c < count; c++) begin
         longint value;
         if (!selected[c]) continue;
-        if (!candidate_value(epoch, instances[c], position, bounds[c], result, value)) begin
+        if (!candidate_value(epoch, instances[c], position, result, value)) begin
           failed = 1;
           continue;
         end

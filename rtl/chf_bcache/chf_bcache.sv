@@ -126,7 +126,6 @@ module chf_bcache
     logic       valid;
     cand_t      cand;
     logic       outside;
-    fix_t       fallback;
     fix_t       margin;
     dscale_t    dist_scale;
     logic [2:0] cell_x;
@@ -173,7 +172,6 @@ module chf_bcache
       carry_in.lane[l].valid      = grid_i.lane[l].valid;
       carry_in.lane[l].cand       = grid_i.lane[l].cand;
       carry_in.lane[l].outside    = grid_i.lane[l].outside;
-      carry_in.lane[l].fallback   = grid_i.lane[l].fallback;
       carry_in.lane[l].margin     = grid_i.lane[l].margin;
       carry_in.lane[l].dist_scale = grid_i.lane[l].dist_scale;
       carry_in.lane[l].cell_x     = grid_i.lane[l].cell_x;
@@ -1068,11 +1066,7 @@ module chf_bcache
       lane.weight_z = carry_out.lane[l].weight_z;
       lane.value = '0;
       unique case (status_out[l].state)
-        STATE_FALLBACK: begin
-          lane.outcome = LANE_VALUE;
-          lane.value   = carry_out.lane[l].fallback;
-        end
-        STATE_MARGIN: begin
+        STATE_FALLBACK, STATE_MARGIN: begin
           lane.outcome = LANE_VALUE;
           lane.value   = carry_out.lane[l].margin;
         end

@@ -313,7 +313,6 @@ module chf_box
       candidate_q[c].valid <= 1'b1;
       candidate_q[c].cand <= cand_t'(c);
       candidate_q[c].inst <= select_aligned.inst[c];
-      candidate_q[c].bound <= bound[c];
       candidate_q[c].margin <= field_aligned[c].margin;
       candidate_q[c].ind_offset <= field_aligned[c].ind_offset;
       candidate_q[c].dist_scale <= field_aligned[c].dist_scale;

@@ -36,7 +36,6 @@ module chf_xform
   typedef struct packed {
     logic    valid;
     cand_t   cand;
-    fix_t    bound;
     fix_t    margin;
     dscale_t dist_scale;
   } lane_side_t;
@@ -103,7 +102,6 @@ module chf_xform
     for (int j = 0; j < LANES; j++) begin
       pass_side.lane[j].valid      = pass_i.lane[j].valid;
       pass_side.lane[j].cand       = pass_i.lane[j].cand;
-      pass_side.lane[j].bound      = pass_i.lane[j].bound;
       pass_side.lane[j].margin     = pass_i.lane[j].margin;
       pass_side.lane[j].dist_scale = pass_i.lane[j].dist_scale;
       lane_input.ind_offset[j]     = pass_i.lane[j].ind_offset;
@@ -181,7 +179,6 @@ module chf_xform
       grid_o.lane[j].valid      = pass_aligned.lane[j].valid;
       grid_o.lane[j].cand       = pass_aligned.lane[j].cand;
       grid_o.lane[j].outside    = lane_outside[j];
-      grid_o.lane[j].fallback   = pass_aligned.lane[j].bound;
       grid_o.lane[j].margin     = pass_aligned.lane[j].margin;
       grid_o.lane[j].dist_scale = pass_aligned.lane[j].dist_scale;
       grid_o.lane[j].ind_index  = lane_index[j];

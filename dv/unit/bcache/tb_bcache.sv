@@ -209,7 +209,6 @@ module tb_bcache;
     logic [7:0] weight_x;
     logic [7:0] weight_y;
     logic [7:0] weight_z;
-    fix_t       fallback;
     fix_t       margin;
     dscale_t    dist_scale;
   } cand_model_t;
@@ -242,7 +241,6 @@ module tb_bcache;
     cand.weight_x   = 8'($urandom);
     cand.weight_y   = 8'($urandom);
     cand.weight_z   = 8'($urandom);
-    cand.fallback   = fix_t'($urandom);
     cand.margin     = fix_t'($urandom);
     cand.dist_scale = dscale_t'($urandom);
     return cand;
@@ -296,14 +294,12 @@ module tb_bcache;
     pass.floor = fix_t'($urandom);
     for (int l = 0; l < LANES; l++) begin
       pass.lane[l].ind_index = 24'($urandom);
-      pass.lane[l].fallback  = fix_t'($urandom);
       if (l < cands.size()) begin
         cand_model_t cand;
         cand = ray_cand[r][cands[l]];
         pass.lane[l].valid = 1'b1;
         pass.lane[l].cand = cand_t'(cands[l]);
         pass.lane[l].outside = cand.outside;
-        pass.lane[l].fallback = cand.fallback;
         pass.lane[l].margin = cand.margin;
         pass.lane[l].dist_scale = cand.dist_scale;
         pass.lane[l].ind_index = 24'(cand.ind_index);
@@ -498,7 +494,7 @@ module tb_bcache;
       return;
     end
     if (cand.outside) begin
-      if (lane.outcome != LANE_VALUE || lane.value != cand.fallback) begin
+      if (lane.outcome != LANE_VALUE || lane.value != cand.margin) begin
         fail($sformatf(
              "ray %0d lane %0d outside: outcome %s value %h", r, l, lane.outcome.name(), lane.value
              ));

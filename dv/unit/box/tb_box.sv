@@ -222,7 +222,6 @@ module tb_box;
           item.pass.lane[j].valid      = 1'b1;
           item.pass.lane[j].cand       = cand_t'(order[index]);
           item.pass.lane[j].inst       = record.inst[order[index]];
-          item.pass.lane[j].bound      = bound[order[index]];
           item.pass.lane[j].margin     = view[order[index]].margin;
           item.pass.lane[j].ind_offset = view[order[index]].ind_offset;
           item.pass.lane[j].dist_scale = view[order[index]].dist_scale;
@@ -249,7 +248,7 @@ module tb_box;
   function automatic bit lane_matches(box_lane_t got, box_lane_t want);
     if (got.valid != want.valid) return 0;
     if (!want.valid) return 1;
-    return got.cand == want.cand && got.inst == want.inst && got.bound == want.bound &&
+    return got.cand == want.cand && got.inst == want.inst &&
         got.margin == want.margin && got.ind_offset == want.ind_offset &&
         got.dist_scale == want.dist_scale;
   endfunction
@@ -288,15 +287,13 @@ module tb_box;
     for (int j = 0; j < LANES; j++) begin
       if (!lane_matches(got.lane[j], want.pass.lane[j])) begin
         report($sformatf(
-               "lane %0d: got valid %b cand %0d bound %h margin %h, want valid %b cand %0d bound %h margin %h",
+               "lane %0d: got valid %b cand %0d margin %h, want valid %b cand %0d margin %h",
                j,
                got.lane[j].valid,
                got.lane[j].cand,
-               got.lane[j].bound,
                got.lane[j].margin,
                want.pass.lane[j].valid,
                want.pass.lane[j].cand,
-               want.pass.lane[j].bound,
                want.pass.lane[j].margin
                ));
       end

@@ -165,7 +165,6 @@ module tb_xform;
     result = '0;
     result.valid = lane.valid;
     result.cand = lane.cand;
-    result.fallback = lane.bound;
     result.margin = lane.margin;
     result.dist_scale = lane.dist_scale;
     result.outside = 1'b0;
@@ -236,17 +235,17 @@ module tb_xform;
       if (g.valid != w.valid) begin
         report($sformatf("lane %0d: valid %b, want %b", j, g.valid, w.valid));
       end else if (w.valid) begin
-        if (g.cand != w.cand || g.outside != w.outside || g.fallback != w.fallback ||
+        if (g.cand != w.cand || g.outside != w.outside ||
             g.margin != w.margin || g.dist_scale != w.dist_scale) begin
           report($sformatf(
-                 "lane %0d: cand %0d outside %b fallback %h, want cand %0d outside %b fallback %h",
+                 "lane %0d: cand %0d outside %b margin %h, want cand %0d outside %b margin %h",
                  j,
                  g.cand,
                  g.outside,
-                 g.fallback,
+                 g.margin,
                  w.cand,
                  w.outside,
-                 w.fallback
+                 w.margin
                  ));
         end else if (!w.outside && (g.ind_index != w.ind_index || g.cell_x != w.cell_x ||
                                     g.cell_y != w.cell_y || g.cell_z != w.cell_z ||
