@@ -197,13 +197,15 @@ indirection table from admission to result, whatever commits happen meanwhile.
 An epoch retires when all of these hold: a later epoch has been committed,
 every job posted before that later COMMIT (every ring entry below RING_TAIL
 at the time of the COMMIT) has been fetched, no fetched job bound to it is
-still admitting rays, and every ray admitted under it has had its result
-accepted by the memory. At retirement EPOCH_RETIRED is updated and
-IRQ_STATUS.EPOCH_RETIRED is set. From then on the unit issues no further read
-of that epoch's indirection table or of a brick through it, apart from brick
-and indirection fills already in flight. Retirements are reported in the
-order they happen, and if two slots retire in one cycle the older epoch is
-reported first, one cycle apart.
+still admitting rays, every ray admitted under it has had its result
+accepted by the memory, and every older epoch has retired. Epochs therefore
+retire in sequence order, one per cycle at most, and EPOCH_RETIRED = s means
+that epoch s and every earlier epoch have retired. An epoch that meets the
+other conditions while an older one is still live waits for it. At
+retirement EPOCH_RETIRED is updated and IRQ_STATUS.EPOCH_RETIRED is set. From
+then on the unit issues no further read of that epoch's indirection table or
+of a brick through it, apart from brick and indirection fills already in
+flight.
 
 Software may rewrite a brick slot of the atlas once every epoch that can
 reach it has retired, and must then name the slot in the invalidate list of
@@ -434,7 +436,20 @@ sample (x, y, z) is at byte offset
 
 The rays of a job are admitted in index order, and jobs in ring order, into
 free ray slots (256 in the full build). A ray is admitted under its job's
-epoch. At admission the list is checked (section 4.3) and tmin is compared
+epoch.
+
+One ray slot per epoch slot is reserved (four in the full build). It holds
+only the first ray admitted under each epoch that takes that epoch slot. That
+ray is admitted ahead of the remaining rays of earlier jobs, so a new epoch
+starts without waiting for a general slot to be freed. The reserved slot is
+always free when its epoch slot is taken, because an epoch slot is reused
+only after its epoch has retired. Every other ray uses the general slots in
+the order above. If a COMMIT takes its epoch slot at once, and the first
+job bound to that epoch was fetched and its first ray record and list were
+read before the COMMIT, that ray is admitted within 16 cycles of the COMMIT
+write's response. The unit reads
+ahead the first ray record and list of a fetched job that waits for a future
+epoch, so this holds for a job posted before the COMMIT. At admission the list is checked (section 4.3) and tmin is compared
 with tmax. A ray that fails either check, or whose ray record or list read
 answered an error, finishes without a step, with the status of section 4.4.
 When several apply, a ray record read error wins over a list read error,
@@ -708,5 +723,6 @@ ABORT in the cycle a ray of that job finishes   Free: the ray finishes normally 
 Result writes against a job's status write      The status write follows every result write
                                                 response of its job
 Result writes of different jobs                 Free order; each job's status after its own
-Two retirements in one cycle                    Reported one cycle apart, older first
+Two epochs ready to retire in one cycle         Reported one cycle apart, older first
+Epoch ready to retire behind an older live one  Waits until the older epoch has retired
 =============================================== =================================================
