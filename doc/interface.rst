@@ -163,8 +163,11 @@ The unit holds up to four epochs (two in the formal build) in slots.
 A COMMIT write takes a free slot at once if there is one. The epoch gets the
 sequence number EPOCH_CURRENT + 1 modulo 256, and EPOCH_CURRENT is updated in
 the cycle the write is accepted. If every slot is live, the commit is held
-pending, STATUS.COMMIT_PENDING is set, and it takes the first slot that
-retires. EPOCH_CURRENT changes when a pending commit takes its slot.
+pending, STATUS.COMMIT_PENDING is set, and it takes the first slot that is
+released. A COMMIT is also held pending while EPOCH_CURRENT is 127 ahead of
+the oldest epoch not yet retired (modulo 256), so that the sequence numbers
+of unretired epochs never alias. EPOCH_CURRENT changes when a pending commit
+takes its slot.
 
 From the COMMIT write until the epoch's copy into the lane tables and its
 invalidations have finished, STATUS.STAGING_BUSY is set. While it is set, a
@@ -194,18 +197,25 @@ the unit then stops making progress.
 Every ray of a bound job uses that epoch's parameters, instance records and
 indirection table from admission to result, whatever commits happen meanwhile.
 
-An epoch retires when all of these hold: a later epoch has been committed,
-every job posted before that later COMMIT (every ring entry below RING_TAIL
-at the time of the COMMIT) has been fetched, no fetched job bound to it is
-still admitting rays, every ray admitted under it has had its result
-accepted by the memory, and every older epoch has retired. Epochs therefore
-retire in sequence order, one per cycle at most, and EPOCH_RETIRED = s means
-that epoch s and every earlier epoch have retired. An epoch that meets the
-other conditions while an older one is still live waits for it. At
-retirement EPOCH_RETIRED is updated and IRQ_STATUS.EPOCH_RETIRED is set. From
-then on the unit issues no further read of that epoch's indirection table or
-of a brick through it, apart from brick and indirection fills already in
-flight.
+An epoch's slot is released when all of these hold: a later epoch has been
+committed, every job posted before that later COMMIT (every ring entry below
+RING_TAIL at the time of the COMMIT) has been fetched, no fetched job bound
+to it is still admitting rays, and every ray admitted under it has had its
+result accepted by the memory. From then on the unit issues no further read
+of that epoch's indirection table or of a brick through it, apart from brick
+and indirection fills already in flight, and the slot can take a new epoch.
+A job fetched later that names the epoch fails as for a retired epoch.
+
+An epoch retires when its slot has been released and every older epoch has
+retired. Epochs therefore retire in sequence order, at most one per cycle,
+and EPOCH_RETIRED = s means that epoch s and every earlier epoch have
+retired, so no ray of any of them remains. An epoch whose slot is released
+while an older epoch is still live retires after that older epoch, even if
+its slot has taken a new epoch meanwhile. At each retirement EPOCH_RETIRED
+is updated and IRQ_STATUS.EPOCH_RETIRED is set. Because a slot is released
+without waiting for older epochs, a job that names an older live epoch and
+waits behind a job for a future epoch cannot hold a commit pending while the
+epochs between them are idle.
 
 Software may rewrite a brick slot of the atlas once every epoch that can
 reach it has retired, and must then name the slot in the invalidate list of
@@ -443,13 +453,20 @@ only the first ray admitted under each epoch that takes that epoch slot. That
 ray is admitted ahead of the remaining rays of earlier jobs, so a new epoch
 starts without waiting for a general slot to be freed. The reserved slot is
 always free when its epoch slot is taken, because an epoch slot is reused
-only after its epoch has retired. Every other ray uses the general slots in
+only after its slot has been released, which needs the result of every ray
+of its epoch. Every other ray uses the general slots in
 the order above. If a COMMIT takes its epoch slot at once, and the first
 job bound to that epoch was fetched and its first ray record and list were
 read before the COMMIT, that ray is admitted within 16 cycles of the COMMIT
-write's response. The unit reads
-ahead the first ray record and list of a fetched job that waits for a future
-epoch, so this holds for a job posted before the COMMIT. At admission the list is checked (section 4.3) and tmin is compared
+write's response. The unit reads ahead the first ray record and list of a
+fetched job bound to an epoch that has admitted no ray, including a job that
+waits for a future epoch. Jobs are fetched in ring order and at most four
+ahead of completion (section 3.2), so for a job posted before the COMMIT the
+bound holds when it is among the four oldest jobs not completed and its
+reads have returned. A job further back in the ring is admitted once it has
+been fetched and its reads have returned.
+
+At admission the list is checked (section 4.3) and tmin is compared
 with tmax. A ray that fails either check, or whose ray record or list read
 answered an error, finishes without a step, with the status of section 4.4.
 When several apply, a ray record read error wins over a list read error,
@@ -724,5 +741,6 @@ Result writes against a job's status write      The status write follows every r
                                                 response of its job
 Result writes of different jobs                 Free order; each job's status after its own
 Two epochs ready to retire in one cycle         Reported one cycle apart, older first
-Epoch ready to retire behind an older live one  Waits until the older epoch has retired
+Slot released behind an older live epoch        The slot can take a new epoch, and the
+                                                retirement is reported after the older one's
 =============================================== =================================================
