@@ -98,11 +98,10 @@ whenever it is not empty.
 
 A box lane carries the candidate number, instance, bound, margin, indirection
 offset and distance scale. ``chf_xform`` turns it into a grid lane: the
-``outside`` flag (and the bound as ``fallback``), the entry index N, the cell
-and the weights. ``chf_bcache`` gives each lane an outcome:
+``outside`` flag, the entry index N, the cell and the weights. ``chf_bcache`` gives each lane an outcome:
 
-* VALUE with ``value`` the bound for an outside lane, or the margin for an
-  entry without PRESENT.
+* VALUE with ``value`` the margin, for an outside lane or an entry without
+  PRESENT.
 * SAMPLE with the eight footprint bytes (``sample[b]`` from parity bank b),
   the parity of the footprint's base cell and the weights.
 * PENDING when the lane could not be served in this pass.
