@@ -516,6 +516,7 @@ class SceneBuilder:
         self.step_scale = 1.0
         self.blend_radius = 0.0
         self.slot_base = 0
+        self.report_selection = False
 
     def asset(self, shape, cell, dist_scale, tight=False):
         asset = Asset(shape, cell, dist_scale, self.rng, tight)
@@ -607,8 +608,9 @@ class SceneBuilder:
         lines = []
         statuses = Counter()
         events = Counter()
+        selected = []
         for job in model_scene.posted_jobs():
-            for i, result in enumerate(sdf_model.run_job(job, smooth_build)):
+            for i, result in enumerate(sdf_model.run_job(job, smooth_build, selected)):
                 lines.append(f"expect {job.number:x} {i:x} {result.value():016x}")
                 statuses[sdf_model.status_name(result.status)] += 1
                 events.update(result.events)
@@ -620,6 +622,10 @@ class SceneBuilder:
                   "# rays: " + ", ".join(f"{n} {kind}" for kind, n in sorted(kinds.items())),
                   "# results: " + ", ".join(f"{n} {name}" for name, n in sorted(statuses.items())),
                   "# rays with: " + ", ".join(f"{n} {name}" for name, n in sorted(events.items()))]
+        if self.report_selection:
+            spread = Counter(min(n, 5) for n in selected)
+            header.append("# selected candidates per step: " + ", ".join(
+                f"{n}{'+' if n == 5 else ''} {spread[n] / len(selected):.3f}" for n in range(6)))
         text = "\n".join(header + body + ["# expected results from the integer model"] + lines)
         Path(path).parent.mkdir(parents=True, exist_ok=True)
         Path(path).write_text(text + "\n")
@@ -744,11 +750,102 @@ def perf_scene(scene, ray_count):
     scene.job_sizes = [ray_count // 4] * 3 + [ray_count - 3 * (ray_count // 4)]
 
 
+def mixed_scene(scene, ray_count):
+    rng = scene.rng
+    assets = shape_library(scene, 0.04, 8)
+    scene.k = 6.0
+    scene.epsilon = 0.001
+    scene.step_limit = 40
+    scene.step_scale = 1.0
+    scene.slot_base = 0x20
+
+    # Every shape twice, turned, scaled up and down
+    scene.place(assets["sphere"], [-0.9, 0.5, 0.1])
+    scene.place(assets["sphere"], [1.4, 0.45, -0.2], scale=0.75)
+    scene.place(assets["box"], [0.4, 0.35, -0.7], rotate=rotation([0, 1, 0], 0.6))
+    scene.place(assets["box"], [-0.6, 0.4, -1.0], rotate=random_rotation(rng), scale=1.25)
+    scene.place(assets["capsule"], [0.6, 0.7, 0.6], rotate=rotation([1, 0, 0], 1.2))
+    scene.place(assets["capsule"], [1.5, 0.5, 0.9], scale=1.25)
+    scene.place(assets["torus"], [-0.2, 0.45, 0.9], rotate=rotation([1, 0, 0.3], 0.7))
+    scene.place(assets["torus"], [-0.3, 0.3, -0.2], scale=0.75)
+    scene.build()
+
+    light = np.array([-0.8, 3.0, 0.6])
+    rays = []
+    rays += inside_rays(rng, scene.placements, light)
+    rays += hole_rays([scene.placements[6], scene.placements[7]])
+    rays += departure_rays(rng, ray_count // 32, scene.placements[2:4], (0.008, 0.02))
+    rays += grazing_rays(rng, ray_count // 8, scene.placements, light)
+    rays += surface_rays(rng, ray_count // 4, scene.placements, light, 0.03)
+    rays += ground_rays(rng, ray_count - len(rays), [(-1.8, 2.4), (-1.8, 1.8)], light,
+                        tmin_choices=(0.0, 0.01))
+    rng.shuffle(rays)
+    assign_lists(rays, scene.placements, rng, sizes=range(1, 9))
+    scene.rays = rays
+    scene.job_sizes = [len(rays) // 2, len(rays) - len(rays) // 2]
+
+
+def nearest_lists(rays, placements, rng, size):
+    """The instances whose boxes pass nearest to each ray, so that lists overlap."""
+    centres = np.array([(np.array(p.box_min) + np.array(p.box_max)) / 131072.0 for p in placements])
+    for ray in rays:
+        origin, direction, tmin, tmax = ray.world()
+        along = np.clip((centres - origin) @ direction, tmin, tmax)
+        gaps = np.linalg.norm(origin + along[:, None] * direction - centres, axis=1)
+        chosen = [int(n) for n in np.argsort(gaps, kind="stable")[:size]]
+        rng.shuffle(chosen)
+        ray.candidates = chosen
+        ray.count = len(chosen)
+
+
+def overlap_scene(scene, ray_count):
+    rng = scene.rng
+    cell = 0.08
+    assets = {
+        "sphere": scene.asset(Sphere(0.3), cell, 10),
+        "capsule": scene.asset(Capsule(0.2, 0.13), cell, 10),
+        "torus": scene.asset(Torus(0.26, 0.09), cell, 10),
+        "box": scene.asset(Box([0.22, 0.18, 0.22], 0.03), cell, 10),
+    }
+    scene.k = 8.0
+    scene.epsilon = 0.002
+    scene.step_limit = 64
+    scene.step_scale = 0.6
+    scene.report_selection = True
+
+    # Lattice pitch 0.7 against a reach of box plus margin near 0.6, so that
+    # neighbouring instances overlap and a step selects two to four of them
+    pitch = 0.68
+    names = ["sphere", "capsule", "torus", "box"]
+    for n in range(16):
+        x = pitch * (n % 4 - 1.5) + rng.uniform(-0.05, 0.05)
+        z = pitch * (n // 4 - 1.5) + rng.uniform(-0.05, 0.05)
+        turn = rotation([0, 1, 0], rng.uniform(0, math.pi)) if n % 3 == 0 else None
+        scene.place(assets[names[(n + n // 4) % 4]], [x, 0.45 + rng.uniform(-0.1, 0.1), z],
+                    rotate=turn)
+    scene.build()
+
+    # Short rays through the layer, so that few steps run far from it
+    light = np.array([0.3, 4.0, 0.4])
+    rays = []
+    rays += surface_rays(rng, ray_count // 4, scene.placements, light, 0.05)
+    rays += ground_rays(rng, ray_count - len(rays), [(-1.4, 1.4), (-1.4, 1.4)], light)
+    for ray in rays:
+        ray.tmax = min(ray.tmax, to_fix(1.4, 16))
+    rng.shuffle(rays)
+    nearest_lists(rays, scene.placements, rng, 8)
+    scene.rays = rays
+    scene.job_sizes = [ray_count // 4] * 3 + [ray_count - 3 * (ray_count // 4)]
+
+
 RECIPES = {
     "shapes_small": (shapes_scene, 96, 0.0),
     "shapes_blend": (shapes_scene, 96, 0.08),
     "visibility": (visibility_scene, 800, 0.0),
     "perf": (perf_scene, 4096, 0.0),
+    "overlap": (overlap_scene, 4096, 0.0),
+    "mixed": (mixed_scene, 2048, 0.0),
+    "mixed_blend": (mixed_scene, 2048, 0.06),
 }
 
 

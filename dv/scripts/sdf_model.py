@@ -354,7 +354,7 @@ def blend(values, radius, factor):
     return m1 - ((z * z * factor) >> 32)
 
 
-def step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events):
+def step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events, selected=None):
     values = []
     box_floor = FIX_MAX
     for n in candidates:
@@ -366,6 +366,9 @@ def step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events
             values.append(candidate_value(epoch, memory, atlas_base, instance, p, events))
         else:
             box_floor = min(box_floor, bound)
+
+    if selected is not None:
+        selected.append(len(values))
 
     # 6.7 the values are every selected candidate and F
     values.append(box_floor)
@@ -418,7 +421,7 @@ def read_list(memory, address):
 
 
 def trace_ray(epoch, memory, atlas_base, ray_address, list_address, smooth_build=True,
-              trace=None):
+              trace=None, selected=None):
     events = set()
     origin, direction, tmin, tmax = read_ray(memory, ray_address)
     count, indices = read_list(memory, list_address)
@@ -437,7 +440,8 @@ def trace_ray(epoch, memory, atlas_base, ray_address, list_address, smooth_build
     previous = 0
     while True:
         p = position(origin, direction, t)
-        distance = step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events)
+        distance = step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events,
+                                 selected)
 
         # 7.2 step 1, D < floor(E * T / 2^16) ends the ray in shadow
         if distance < (epoch.epsilon * t) >> 16:
@@ -468,13 +472,13 @@ def trace_ray(epoch, memory, atlas_base, ray_address, list_address, smooth_build
         t = t_next
 
 
-def run_job(job, smooth_build=True):
+def run_job(job, smooth_build=True, selected=None):
     """Integer results of one posted job, or an empty list if its epoch never existed."""
     if job.epoch is None:
         return []
     return [trace_ray(job.epoch, job.memory, job.atlas_base,
                       (job.ray_base + 32 * i) & 0xFFFF_FFFF,
-                      (job.list_base + 32 * i) & 0xFFFF_FFFF, smooth_build)
+                      (job.list_base + 32 * i) & 0xFFFF_FFFF, smooth_build, None, selected)
             for i in range(job.count)]
 
 
@@ -563,8 +567,11 @@ def float_trilinear(bricks, cell, weight):
     return y0 * (1 - wz) + y1 * wz
 
 
-def float_job(job, smooth_build=True):
-    """Float64 visibility, status, steps and exit t of every ray of a job."""
+def float_job(job, smooth_build=True, record=None):
+    """Float64 visibility, status, steps and exit t of every ray of a job.
+
+    With record, each ray's steps are appended to record[ray] as (t, d, simple, aperture).
+    """
     count = job.count
     if job.epoch is None or count == 0:
         return {name: np.zeros(0) for name in ("visibility", "status", "steps", "exit_t")}
@@ -683,6 +690,11 @@ def float_job(job, smooth_build=True):
         lit = ~shadow & (t_next > tmax[rays_now])
         limited = ~shadow & ~lit & (count_next >= limit)
         going = ~shadow & ~lit & ~limited
+
+        if record is not None:
+            for n_ray, ray in enumerate(rays_now):
+                record.setdefault(int(ray), []).append(
+                    (t_now[n_ray], d[n_ray], bool(simple[n_ray]), a[n_ray]))
 
         # Write back
         aperture[rays_now] = np.where(shadow, aperture[rays_now], a)

@@ -163,6 +163,26 @@ check("field empty", field_ray(tmin=0x38000), 0x00038000_0000_03_ff)
 check("field bad list", field_ray(count=9, tmin=0x38000), 0x00038000_0000_04_00)
 check("field no candidate", field_ray(count=0), 0x00038000_0001_00_ff)
 
+
+# Selection counts and the float64 step record
+def field_scene(limit=16):
+    lines = [line.format(limit=limit, epsilon=0) for line in FIELD_BASE]
+    record = [0, 0, 0, 0x4000, 0, 0, 0x38000, 0]
+    lines.append("beat 300000 " + "".join(f"{w:08x}" for w in reversed(record)))
+    lines.append(f"beat 310000 {1:064x}")
+    lines += ["job 300000 310000 320000 1 1", "run"]
+    return model.Scene.parse(lines, "field")
+
+
+selected = []
+steps = model.run_job(field_scene().jobs[0], True, selected)[0].steps
+check("selected per step", selected, [1] * steps)
+record = {}
+model.float_job(field_scene().jobs[0], True, record)
+check("float record steps", len(record.get(0, [])), steps)
+check("float record first step", record[0][0][1:3], (1.0, True))
+check("float record second step simple", record[0][1][2], False)
+
 # ============================================================================
 # Smoke case
 # ============================================================================
