@@ -82,7 +82,7 @@ class chf_scene_test extends chf_test;
     file_jobs.push_back(job);
   endtask
 
-  task run_line();
+  virtual task run_line();
     for (int j = posted; j < file_jobs.size(); j++) begin
       if (model_only) begin
         file_jobs[j].epoch = env.epochs.find(file_jobs[j].seq);

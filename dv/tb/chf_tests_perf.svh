@@ -2,6 +2,198 @@
 // chf_tests_perf.svh : step rate and commit latency measurements
 // ============================================================================
 
+// ============================================================================
+// Step pipeline probe records
+// ============================================================================
+
+typedef struct {
+  bit                  reset;
+  bit                  pass_valid;
+  chf_pkg::pass_kind_e pass_kind;
+  int                  pass_slot;
+  bit                  pass_first;
+  bit [7:0]            pass_mask;
+  bit                  sample_valid;
+  bit                  sample_park;
+  chf_pkg::pass_kind_e sample_kind;
+  int                  pending;
+  bit                  writeback_valid;
+  int                  writeback_slot;
+  bit                  writeback_step;
+  bit                  writeback_done;
+  bit                  admit_valid;
+  int                  admit_epoch;
+  bit                  free_valid;
+  bit                  token_request;
+  int                  token_epoch;
+  int                  lookups;
+  int                  hits;
+  int                  misses;
+  int                  conflicts;
+  bit                  brick_request;
+  bit                  brick_beat;
+  bit                  brick_last;
+} chf_probe_event;
+
+// Totals run from reset, so a test takes differences between snapshots. The
+// histograms and cause counts only grow while the window is open.
+class chf_probe_log;
+  localparam int FILL_SHADOW = 16;
+  localparam int BINS = 9;
+
+  static longint cycles;
+  static longint steps;
+  static longint admits;
+  static longint frees;
+  static int     occupied;
+  static int     bricks_outstanding;
+  static longint last_fill_beat;
+
+  static bit     window;
+  static longint window_cycles;
+  static longint window_steps;
+  static longint occupied_sum;
+  static int     occupied_min;
+  static int     occupied_max;
+  static longint selected_bins      [BINS];
+  static longint pass_bins          [BINS];
+  static longint replay_bins        [BINS];
+  static longint replay_groups;
+  static longint lookups;
+  static longint hits;
+  static longint lane_miss;
+  static longint lane_subbank;
+  static longint lane_fill;
+  static longint lane_mshr_full;
+  static longint pending_parked;
+  static longint pending_replayed;
+
+  static int     slot_selected      [ 256];
+  static int     slot_passes        [ 256];
+  static int     slot_replays       [ 256];
+  static bit     slot_open          [ 256];
+
+  static longint token_cycle;
+  static int     token_epoch;
+  static longint first_admit_cycle;
+
+  static function void open_window();
+    window           = 1;
+    window_cycles    = 0;
+    window_steps     = 0;
+    occupied_sum     = 0;
+    occupied_min     = 1 << 30;
+    occupied_max     = 0;
+    replay_groups    = 0;
+    lookups          = 0;
+    hits             = 0;
+    lane_miss        = 0;
+    lane_subbank     = 0;
+    lane_fill        = 0;
+    lane_mshr_full   = 0;
+    pending_parked   = 0;
+    pending_replayed = 0;
+    for (int i = 0; i < BINS; i++) begin
+      selected_bins[i] = 0;
+      pass_bins[i]     = 0;
+      replay_bins[i]   = 0;
+    end
+  endfunction
+
+  static function void close_window();
+    window = 0;
+  endfunction
+
+  static function void arm_commit();
+    token_cycle       = -1;
+    token_epoch       = -1;
+    first_admit_cycle = -1;
+  endfunction
+
+  static function int bin(int value);
+    return (value < BINS - 1) ? value : BINS - 1;
+  endfunction
+
+  static function void clock(chf_probe_event e, int mshrs);
+    if (e.reset) begin
+      occupied           = 0;
+      bricks_outstanding = 0;
+      foreach (slot_open[i]) slot_open[i] = 0;
+      return;
+    end
+    cycles++;
+
+    // Occupancy
+    if (e.admit_valid) begin
+      admits++;
+      occupied++;
+      if (token_epoch >= 0 && first_admit_cycle < 0 && e.admit_epoch == token_epoch)
+        first_admit_cycle = now_cycle;
+    end
+    if (e.free_valid) begin
+      frees++;
+      occupied--;
+    end
+    if (e.token_request && token_cycle < 0 && first_admit_cycle < 0 && token_epoch < 0) begin
+      token_cycle = now_cycle;
+      token_epoch = e.token_epoch;
+    end
+
+    // Brick fills outstanding, taken as the MSHRs in use
+    if (e.brick_request) bricks_outstanding++;
+    if (e.brick_last) bricks_outstanding--;
+    if (e.brick_beat) last_fill_beat = cycles;
+
+    // Groups and passes per step
+    if (e.pass_valid && e.pass_kind inside {chf_pkg::PASS_STEP, chf_pkg::PASS_REPLAY}) begin
+      if (e.pass_first && e.pass_kind == chf_pkg::PASS_STEP) begin
+        slot_selected[e.pass_slot] = $countones(e.pass_mask);
+        slot_passes[e.pass_slot]   = 0;
+        slot_replays[e.pass_slot]  = 0;
+        slot_open[e.pass_slot]     = 1;
+      end
+      if (e.pass_first && e.pass_kind == chf_pkg::PASS_REPLAY) begin
+        slot_replays[e.pass_slot]++;
+        if (window) replay_groups++;
+      end
+      slot_passes[e.pass_slot]++;
+    end
+    if (e.writeback_valid && e.writeback_step) begin
+      steps++;
+      if (window) begin
+        window_steps++;
+        if (slot_open[e.writeback_slot]) begin
+          selected_bins[bin(slot_selected[e.writeback_slot])]++;
+          pass_bins[bin(slot_passes[e.writeback_slot])]++;
+          replay_bins[bin(slot_replays[e.writeback_slot])]++;
+        end
+      end
+    end
+    if (e.writeback_valid && (e.writeback_step || e.writeback_done))
+      slot_open[e.writeback_slot] = 0;
+
+    if (!window) return;
+    window_cycles++;
+    occupied_sum += occupied;
+    if (occupied < occupied_min) occupied_min = occupied;
+    if (occupied > occupied_max) occupied_max = occupied;
+
+    // Lookups and replayed lanes by cause
+    lookups += e.lookups;
+    hits += e.hits;
+    lane_miss += e.misses;
+    if (e.conflicts > 0) begin
+      if (bricks_outstanding >= mshrs) lane_mshr_full += e.conflicts;
+      else if (cycles - last_fill_beat <= FILL_SHADOW) lane_fill += e.conflicts;
+      else lane_subbank += e.conflicts;
+    end
+    if (e.sample_valid && e.sample_kind inside {chf_pkg::PASS_STEP, chf_pkg::PASS_REPLAY}) begin
+      if (e.sample_park) pending_parked += e.pending;
+      else pending_replayed += e.pending;
+    end
+  endfunction
+endclass
+
 class chf_perf_test extends chf_test;
   int rays;
   int job_size;
@@ -257,8 +449,398 @@ class chf_perf_test extends chf_test;
   endtask
 endclass
 
+// ============================================================================
+// Baked scene under load: step rate and commit latency
+// ============================================================================
+
+class chf_overlap_test extends chf_scene_test;
+  localparam longint ADMIT_LIMIT = 100000;
+  bit short_run;
+
+  function new(string name);
+    super.new(name);
+    budget    = 4000000;
+    short_run = $test$plusargs("short");
+  endfunction
+
+  task wait_probe_admits(longint target);
+    while (chf_probe_log::admits < target) env.wait_cycles(8);
+  endtask
+
+  // Counter value and the probe totals in the cycle its read returned
+  task snapshot(int index, output longint value, output longint probe_cycles,
+                output longint probe_steps);
+    bit [31:0] word;
+    word = 0;
+    if (env.stats) env.reg_read_value(REG_STAT + 32'(4 * index), word);
+    value        = longint'(word);
+    probe_cycles = chf_probe_log::cycles;
+    probe_steps  = chf_probe_log::steps;
+  endtask
+
+  function int rays_posted(int first, int last);
+    int total;
+    total = 0;
+    for (int j = first; j <= last && j < file_jobs.size(); j++) total += int'(file_jobs[j].count);
+    return total;
+  endfunction
+
+  function void print_bins(string name, longint counts[chf_probe_log::BINS], longint total);
+    string line;
+    line = "";
+    for (int i = 0; i < chf_probe_log::BINS; i++) begin
+      string label;
+      label = (i == chf_probe_log::BINS - 1) ? $sformatf("%0d+", i) : $sformatf("%0d", i);
+      line = {
+        line, $sformatf(" %s %0.4f", label, (total > 0) ? real'(counts[i]) / real'(total) : 0.0)
+      };
+    end
+    tb_info($sformatf("%s per step%s", name, line));
+  endfunction
+
+  function void window_report(real steps);
+    real lookups;
+    tb_metric("probe_window_cycles", real'(chf_probe_log::window_cycles));
+    tb_metric("probe_window_steps", real'(chf_probe_log::window_steps));
+    print_bins("selected candidates", chf_probe_log::selected_bins, chf_probe_log::window_steps);
+    print_bins("passes", chf_probe_log::pass_bins, chf_probe_log::window_steps);
+    print_bins("replay groups", chf_probe_log::replay_bins, chf_probe_log::window_steps);
+    if (steps <= 0.0) return;
+    tb_metric("probe_five_plus_per_step",
+              real'(chf_probe_log::selected_bins[5] + chf_probe_log::selected_bins[6] +
+                    chf_probe_log::selected_bins[7] + chf_probe_log::selected_bins[8]) / steps);
+    tb_metric("probe_replay_groups_per_step", real'(chf_probe_log::replay_groups) / steps);
+    tb_metric("probe_lane_replay_miss_per_step", real'(chf_probe_log::lane_miss) / steps);
+    tb_metric("probe_lane_replay_subbank_per_step", real'(chf_probe_log::lane_subbank) / steps);
+    tb_metric("probe_lane_replay_fill_per_step", real'(chf_probe_log::lane_fill) / steps);
+    tb_metric("probe_lane_replay_mshr_full_per_step", real'(chf_probe_log::lane_mshr_full) / steps);
+    tb_metric("probe_pending_parked_per_step", real'(chf_probe_log::pending_parked) / steps);
+    tb_metric("probe_pending_replayed_per_step", real'(chf_probe_log::pending_replayed) / steps);
+    lookups = real'(chf_probe_log::lookups);
+    tb_metric("probe_hit_rate", (lookups > 0.0) ? real'(chf_probe_log::hits) / lookups : 0.0);
+    tb_metric("probe_slots_occupied_mean",
+              real'(chf_probe_log::occupied_sum) / real'(chf_probe_log::window_cycles));
+    tb_metric("probe_slots_occupied_min", real'(chf_probe_log::occupied_min));
+    tb_metric("probe_slots_occupied_max", real'(chf_probe_log::occupied_max));
+  endfunction
+
+  // ==========================================================================
+  // Step rate in steady state
+  // ==========================================================================
+
+  // The window opens once a quarter of the rays have been admitted, which
+  // leaves the cold misses behind, and closes before the last rays drain
+  task step_rate();
+    bit     [31:0] first         [14];
+    bit     [31:0] last          [14];
+    longint        open_at;
+    longint        close_at;
+    longint        counter_cycles[ 2];
+    longint        counter_steps [ 2];
+    longint        probe_cycles  [ 2];
+    longint        probe_steps   [ 2];
+    longint        unused;
+    real           counter_rate;
+    real           probe_rate;
+    real           steps;
+    real           lookups;
+    int            total;
+
+    foreach (file_jobs[j]) env.post(file_jobs[j]);
+    posted = file_jobs.size();
+    env.advance_tail();
+    env.enable(1);
+    total    = rays_posted(0, file_jobs.size() - 1);
+    open_at  = (total / 4 > 300) ? total / 4 : 300;
+    close_at = total - (short_run ? 100 : 300);
+    if (close_at <= open_at + 256) begin
+      tb_error($sformatf("scene has too few rays (%0d) for a steady window", total));
+      env.wait_done();
+      return;
+    end
+
+    wait_probe_admits(open_at);
+    snapshot(chf_pkg::STAT_CYCLES, counter_cycles[0], probe_cycles[0], unused);
+    snapshot(chf_pkg::STAT_STEPS, counter_steps[0], unused, probe_steps[0]);
+    chf_probe_log::open_window();
+    if (env.stats) env.read_stats(first);
+    wait_probe_admits(close_at);
+    chf_probe_log::close_window();
+    if (env.stats) env.read_stats(last);
+    snapshot(chf_pkg::STAT_CYCLES, counter_cycles[1], probe_cycles[1], unused);
+    snapshot(chf_pkg::STAT_STEPS, counter_steps[1], unused, probe_steps[1]);
+    env.wait_done();
+
+    probe_rate = real'(probe_steps[1] - probe_steps[0]) / real'(probe_cycles[1] - probe_cycles[0]);
+    tb_metric("probe_steps_per_cycle", probe_rate);
+    window_report(real'(chf_probe_log::window_steps));
+    tb_target("probe_steps_per_cycle", probe_rate, 0.8, 1);
+    if (!env.stats) begin
+      tb_info("statistics counters are absent in this build; the probe rate stands alone");
+      return;
+    end
+
+    // Counter figures over the same window
+    counter_rate = real'(counter_steps[1] - counter_steps[0]) /
+        real'(counter_cycles[1] - counter_cycles[0]);
+    steps = real'(last[chf_pkg::STAT_STEPS] - first[chf_pkg::STAT_STEPS]);
+    lookups = real'(last[chf_pkg::STAT_LOOKUPS] - first[chf_pkg::STAT_LOOKUPS]);
+    tb_metric("steady_cycles", real'(counter_cycles[1] - counter_cycles[0]));
+    tb_metric("steps_per_cycle", counter_rate);
+    tb_metric("passes_per_step",
+              real'(last[chf_pkg::STAT_PASSES] - first[chf_pkg::STAT_PASSES]) / steps);
+    tb_metric("two_pass_per_step",
+              real'(last[chf_pkg::STAT_TWO_PASS] - first[chf_pkg::STAT_TWO_PASS]) / steps);
+    tb_metric("replays_per_step",
+              real'(last[chf_pkg::STAT_REPLAYS] - first[chf_pkg::STAT_REPLAYS]) / steps);
+    tb_metric("conflicts_per_step",
+              real'(last[chf_pkg::STAT_CONFLICTS] - first[chf_pkg::STAT_CONFLICTS]) / steps);
+    tb_metric("misses_per_step",
+              real'(last[chf_pkg::STAT_MISSES] - first[chf_pkg::STAT_MISSES]) / steps);
+    tb_metric("hit_rate",
+              (lookups > 0.0) ? real'(last[chf_pkg::STAT_HITS] - first[chf_pkg::STAT_HITS]) / lookups :
+                                            0.0);
+    tb_metric("lookups_per_step", lookups / steps);
+    tb_metric("lookups_without_miss",
+              (lookups > 0.0) ?
+              1.0 - real'(last[chf_pkg::STAT_MISSES] - first[chf_pkg::STAT_MISSES]) / lookups : 0.0);
+    tb_metric("rate_difference",
+              (counter_rate > 0.0) ? (probe_rate - counter_rate) / counter_rate : 1.0);
+    tb_target("steps_per_cycle", counter_rate, 0.8, 1);
+    tb_target("hit_rate",
+              (lookups > 0.0) ? real'(last[chf_pkg::STAT_HITS] - first[chf_pkg::STAT_HITS]) / lookups :
+                                            0.0,
+              0.99, 1);
+
+    // The two rates differ only by the few cycles between a counter's read and
+    // the probe snapshot, so 0.5% is far above what the window can produce
+    if (counter_rate <= 0.0 || (probe_rate - counter_rate) / counter_rate > 0.005 ||
+        (counter_rate - probe_rate) / counter_rate > 0.005)
+      tb_error($sformatf(
+               "probe rate %0.4f and counter rate %0.4f differ by more than 0.5%%",
+               probe_rate,
+               counter_rate
+               ));
+  endtask
+
+  // ==========================================================================
+  // Commit under load
+  // ==========================================================================
+
+  function bit read_before(bit [31:0] address, longint cycle);
+    foreach (env.axi.read_log[i]) begin
+      chf_read_burst burst;
+      burst = env.axi.read_log[i];
+      if (address >= burst.address && address < burst.address + 32'(32 * burst.beats) &&
+          burst.done_cycle >= 0 && burst.done_cycle < cycle)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Cycle in which the last beat of the first read covering the address returned
+  function longint first_read(bit [31:0] address);
+    foreach (env.axi.read_log[i]) begin
+      chf_read_burst burst;
+      burst = env.axi.read_log[i];
+      if (address >= burst.address && address < burst.address + 32'(32 * burst.beats))
+        return burst.done_cycle;
+    end
+    return -1;
+  endfunction
+
+  // Three jobs of the old epoch and then a copy of the first job under the
+  // next epoch, so that the new job is fetched and read ahead while the
+  // second old job still admits and every slot is busy
+  task commit_latency();
+    chf_job        waiting;
+    longint        sample_cycle   [$];
+    longint        sample_steps   [$];
+    longint        commit_at;
+    longint        response_cycle;
+    longint        limit;
+    longint        half;
+    longint        marks          [3];
+    longint        steps_at       [3];
+    longint        cycles_at      [3];
+    longint        counter_steps  [2];
+    longint        counter_cycles [2];
+    longint        probe_steps    [2];
+    longint        probe_cycles   [2];
+    longint        latency;
+    longint        unused;
+    bit     [31:0] wait_count;
+    bit            accepted;
+    bit            sampling;
+    bit            fetched;
+    bit            read_ahead;
+    int            old_jobs;
+    int            occupied;
+    real           steady;
+    real           around;
+
+    old_jobs = (file_jobs.size() < 3) ? file_jobs.size() : 3;
+    for (int j = 0; j < old_jobs; j++) env.post(file_jobs[j]);
+    waiting             = new();
+    waiting.number      = file_jobs.size();
+    waiting.ray_base    = 32'h0180_0000;
+    waiting.list_base   = 32'h0280_0000;
+    waiting.result_base = 32'h0380_0000;
+    waiting.count       = file_jobs[0].count;
+    waiting.seq         = env.epochs.current_seq() + 8'd1;
+    for (int i = 0; i < int'(waiting.count); i++) begin
+      env.mem.write_beat(waiting.ray_address(i), env.mem.read_beat(file_jobs[0].ray_address(i)));
+      env.mem.write_beat(waiting.list_address(i), env.mem.read_beat(file_jobs[0].list_address(i)));
+    end
+    env.axi.log_reads = 1;
+    env.post(waiting);
+    posted = file_jobs.size();
+    env.advance_tail();
+    env.enable(1);
+
+    half      = short_run ? 500 : 2000;
+    commit_at = longint'(file_jobs[0].count) + longint'(file_jobs[1].count) / 2;
+    sampling  = 1;
+    fork
+      while (sampling) begin
+        sample_cycle.push_back(chf_probe_log::cycles);
+        sample_steps.push_back(chf_probe_log::steps);
+        env.wait_cycles(50);
+      end
+    join_none
+
+    // Commit once the second old job is half admitted
+    wait_probe_admits(commit_at);
+    occupied = chf_probe_log::occupied;
+    tb_metric("commit_slots_occupied", real'(occupied));
+    snapshot(chf_pkg::STAT_CYCLES, counter_cycles[0], probe_cycles[0], unused);
+    snapshot(chf_pkg::STAT_STEPS, counter_steps[0], unused, probe_steps[0]);
+    env.reg_write_ok(REG_K, 32'd1100);
+    fetched = read_before(env.ring.entry_address(waiting.ring_index), now_cycle);
+    read_ahead = read_before(waiting.ray_address(0), now_cycle) &&
+        read_before(waiting.list_address(0), now_cycle);
+    chf_probe_log::arm_commit();
+    env.commit(accepted);
+    response_cycle = env.axil.last_cycle;
+    if (!accepted) tb_error("COMMIT refused");
+    marks = '{
+        chf_probe_log::cycles - 3 * half,
+        chf_probe_log::cycles - half,
+        chf_probe_log::cycles + half
+    };
+
+    // Counters over the first half window after the commit, beside the probe
+    while (chf_probe_log::cycles < marks[2]) env.wait_cycles(4);
+    snapshot(chf_pkg::STAT_CYCLES, counter_cycles[1], probe_cycles[1], unused);
+    snapshot(chf_pkg::STAT_STEPS, counter_steps[1], unused, probe_steps[1]);
+    limit = now_cycle + ADMIT_LIMIT;
+    while (chf_probe_log::first_admit_cycle < 0 && now_cycle < limit) env.wait_cycles(4);
+    if (env.stats) env.reg_read_value(REG_STAT + 32'(4 * chf_pkg::STAT_COMMIT_WAIT), wait_count);
+    sampling = 0;
+    env.wait_done();
+
+    if (chf_probe_log::token_cycle >= 0)
+      tb_metric("commit_slot_taken_after_response",
+                real'(chf_probe_log::token_cycle - response_cycle));
+    if (chf_probe_log::first_admit_cycle < 0) begin
+      latency = ADMIT_LIMIT;
+      tb_info($sformatf(
+              "no ray of the new epoch admitted within %0d cycles of the commit", ADMIT_LIMIT));
+    end else begin
+      latency = chf_probe_log::first_admit_cycle - response_cycle;
+    end
+    tb_metric("commit_latency", real'(latency));
+    tb_target("commit_latency", real'(latency), 16.0, 0);
+
+    // Section 5.1 of the interface specification makes the bound a rule once
+    // the new job's descriptor, first ray and list were read before the commit
+    tb_metric("waiting_descriptor_read_from_commit", real'(first_read(
+              env.ring.entry_address(waiting.ring_index)) - response_cycle));
+    tb_metric("waiting_ray_read_from_commit", real'(first_read(waiting.ray_address(0)
+              ) - response_cycle));
+    tb_metric("waiting_list_read_from_commit", real'(first_read(waiting.list_address(0)
+              ) - response_cycle));
+    env.axi.log_reads = 0;
+    if (!fetched) begin
+      tb_error("the new epoch's job was not fetched before the commit");
+    end else begin
+      if (!read_ahead)
+        tb_error(
+            "the first ray record and list of the waiting job were not read before the commit");
+      if (latency > 16)
+        tb_error($sformatf(
+                 "first ray of the new epoch admitted %0d cycles after the COMMIT %s",
+                 latency,
+                 "response, against at most 16"
+                 ));
+    end
+
+    // COMMIT_WAIT starts when the commit takes its slot, which the token request marks
+    if (env.stats) begin
+      tb_metric("commit_wait", real'(wait_count));
+      if (chf_probe_log::first_admit_cycle >= 0 && chf_probe_log::token_cycle >= 0) begin
+        longint from_slot;
+        from_slot = chf_probe_log::first_admit_cycle - chf_probe_log::token_cycle;
+        tb_metric("commit_wait_probe", real'(from_slot));
+        if (longint'(wait_count) > from_slot + 4 || longint'(wait_count) + 4 < from_slot)
+          tb_error(
+              $sformatf(
+              "COMMIT_WAIT %0d against %0d cycles from slot to admission", wait_count, from_slot));
+      end
+    end
+
+    // Step rate from the probe samples, 4,000 cycles around against the 4,000 before
+    for (int m = 0; m < 3; m++) begin
+      steps_at[m]  = -1;
+      cycles_at[m] = 0;
+      foreach (sample_cycle[i]) begin
+        if (sample_cycle[i] >= marks[m]) begin
+          steps_at[m]  = sample_steps[i];
+          cycles_at[m] = sample_cycle[i];
+          break;
+        end
+      end
+    end
+    if (steps_at[0] < 0 || steps_at[2] < 0 || cycles_at[1] <= cycles_at[0] ||
+        cycles_at[2] <= cycles_at[1]) begin
+      tb_error("probe samples do not cover the window around the commit");
+      return;
+    end
+    steady = real'(steps_at[1] - steps_at[0]) / real'(cycles_at[1] - cycles_at[0]);
+    around = real'(steps_at[2] - steps_at[1]) / real'(cycles_at[2] - cycles_at[1]);
+    tb_metric("steady_steps_per_cycle", steady);
+    tb_metric("commit_steps_per_cycle", around);
+    if (env.stats) begin
+      real counter_rate;
+      real probe_rate;
+      counter_rate = real'(counter_steps[1] - counter_steps[0]) /
+          real'(counter_cycles[1] - counter_cycles[0]);
+      probe_rate = real'(probe_steps[1] - probe_steps[0]) /
+          real'(probe_cycles[1] - probe_cycles[0]);
+      tb_metric("counter_steps_per_cycle_after_commit", counter_rate);
+      tb_metric("probe_steps_per_cycle_after_commit", probe_rate);
+    end
+    tb_metric("commit_throughput_ratio", (steady > 0.0) ? around / steady : 0.0);
+    tb_target("commit_throughput_ratio", (steady > 0.0) ? around / steady : 0.0, 0.9, 1);
+  endtask
+
+  virtual task run_line();
+    if (model_only) begin
+      super.run_line();
+      return;
+    end
+    if (name == "overlap_perf") step_rate();
+    else commit_latency();
+  endtask
+endclass
+
 function automatic chf_test create_perf_test(string name);
-  chf_perf_test test;
+  chf_perf_test    test;
+  chf_overlap_test overlap;
+  if (name inside {"overlap_perf", "overlap_commit"}) begin
+    overlap = new(name);
+    return overlap;
+  end
   if (!(name inside {"perf", "commit_perf"})) return null;
   test = new(name);
   return test;
