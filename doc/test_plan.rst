@@ -42,6 +42,9 @@ Scene loader          ``chf_scene_file.svh``  Test ``scene``, expected results a
 Tests                 ``chf_tests*.svh``      Directed, random and performance tests
 AXI4 checker          ``chf_axi_checker.sv``  Concurrent assertions on the master port
 AXI4-Lite checker     ``chf_axil_checker.sv`` Concurrent assertions on the register port
+Pipeline probe        ``chf_probe.sv``        Bound into ``chf_top`` on the inter-unit wires:
+                                              pass groups, write-backs, admissions, slot frees,
+                                              token requests, cache events and brick fills
 ===================== ======================= ==================================================
 
 1.2 Timing
@@ -213,7 +216,8 @@ stats             Counter consistency (RAYS, ADMITS, STEPS against the model), S
                   counters at 0 in the stripped build
 random            Random scene, parameters, blend, job sizes and memory knobs, four seeds
 scene             Loads a scene case, checks it against the model and its expect lines,
-                  run on smoke, shapes_small, shapes_blend and visibility
+                  run on smoke, shapes_small, shapes_blend, visibility, mixed and
+                  mixed_blend
 ================= ==========================================================================
 
 3.2 Epochs and abort
@@ -275,6 +279,10 @@ four_miss         Four overlapping instances of four assets, so that one pass mi
                   bricks, first with a single ray on a cold cache
 perf              Step rate at the target conditions (section 5)
 commit_perf       Commit latency and throughput around a commit (section 5)
+overlap_perf      Step rate on the baked case ``overlap.scene`` in a steady window, with
+                  the probe's distributions (section 5.1)
+overlap_commit    Commit under the load of ``overlap.scene`` with every slot busy
+                  (section 5.1)
 ================= ==========================================================================
 
 3.4 Cache protocol races
@@ -410,6 +418,47 @@ The regression runs both tests with ``+short`` at 600 and 800 rays, with
 windows of 1,000 cycles around the commit, and ``make perf`` runs them at
 4,096 rays.
 
+5.1 Overlapping instances
+-------------------------
+
+The lattice scene above selects at most one candidate per step, so it never
+takes a second pass or a sub-bank conflict. The tests ``overlap_perf`` and
+``overlap_commit`` load the baked case ``overlap.scene`` instead. Its 16
+instances of four assets sit on a lattice with a pitch of 0.68 against a
+reach of box plus margin near 0.6, so the instances of a list overlap. The
+lists hold the eight instances nearest to each ray. The baker's integer
+model gives 2 to 4 selected candidates for 82% of the steps and 5 or more
+for 3%, printed in the case's header.
+
+``overlap_perf`` posts the four jobs of 1,024 rays at once. Its window opens
+after 1,024 admissions and closes 300 admissions before the end, both taken
+from the probe, so no register traffic runs inside it. The rate is computed
+twice: from CYCLES and STEPS read at both ends, and from the probe's count of
+write-backs with ``step_done`` over its own cycle count, each probe total
+taken when the matching counter read returns. The two must agree within
+0.5%, which is far above the few cycles between a counter's sampling and its
+read response. The probe also prints, over the window, the distributions of
+selected candidates, passes and replay groups per step, the slots occupied,
+and the replayed lanes per step by cause. The cause is attributed per cycle
+from the cache's statistics events: a lookup counted in MISSES is a miss, and
+a lookup counted in CONFLICTS is an MSHR-full replay while 16 brick fills are
+outstanding, a fill displacement within 16 cycles of a brick fill beat, and a
+sub-bank conflict otherwise.
+
+``overlap_commit`` posts the first three jobs and then a copy of the first
+job under the next epoch, which is fetched and read ahead while the second
+job still admits. Once half of the second job has been admitted it writes K
+and COMMIT. The latency runs from the cycle of the COMMIT write's response to
+the first admission under the new epoch slot, which the probe takes from the
+admission wires. COMMIT_WAIT must agree within 4 cycles with the probe's count
+from the token request, which marks the slot being taken, to that admission.
+The step rate over the 4,000 cycles around the commit is compared with the
+4,000 cycles before them, from probe samples every 50 cycles.
+
+The sample hit rate of section 3.5 is HITS over LOOKUPS, and a lookup that
+replays for a conflict counts in LOOKUPS and not in HITS. The tests therefore
+print the fraction of lookups without a miss beside it.
+
 6 Scene cases
 =============
 
@@ -426,6 +475,27 @@ without it skips them for a case whose epochs blend and checks the unit
 against its own model only. The hand-made case ``smoke.scene`` has one brick, one
 instance and six rays covering SHADOW, LIT, EMPTY, BAD_LIST, an empty list
 and a start inside geometry.
+
+The other cases are generated by ``dv/scripts/bake_scene.py``, and each names
+its command in its first line. ``mixed.scene`` and ``mixed_blend.scene`` are
+the visibility cases: the same 2,048 rays over every shape kind, turned and
+scaled instances, with smooth blending off and on, and with rays that start
+inside geometry, graze, leave a face along its normal, pass a torus hole or
+reach the step limit of 40. They obey the grid rule of section 4.6 of the
+interface specification. The capsule of ``shapes_small.scene`` and
+``shapes_blend.scene`` is baked tight on purpose, so that selected positions
+beyond its box fall outside its grid, and those two cases are kept apart from
+the visibility figure for that reason.
+
+``dv/scripts/compare_vis.py`` checks a dump against the integer model bit for
+bit and measures visibility against the float64 model. It prints every ray
+more than 2 LSB away with its record, both values, the first step at which
+the two apertures differ by more than 1 LSB, with t and d of both runs, and
+whether the rule of section 7.3 differs there or d / (2 d_prev) is at least
+0.9, where h falls steeply to 0. With ``--also`` it adds the rays of other
+cases, whose expect lines stand for the unit because their own runs check
+them, to a total figure. The regression runs both visibility cases whole on
+each build, and the line of ``mixed_blend`` prints the total over the two.
 
 7 Traceability
 ==============
@@ -500,7 +570,8 @@ reading below.
 ========
 
 Every test of ``tests.list`` and ``perf.list`` was run against the current
-top level of the full and the stripped build, and every one passes, as do
+top level of the full and the stripped build, and every one passes except
+``overlap_commit`` (see below), as do
 further seeds of ``random``, ``backpressure``, ``reset_traffic``,
 ``abort_running`` and ``commit_in_flight``. The top-level runs take one to
 two minutes on eight cores for both builds, after the compiles. The
@@ -520,8 +591,50 @@ commit_wait_loaded          4
 commit_throughput_ratio     1.00
 =========================== ===========
 
-The baked cases ``perf``, ``shapes_small``, ``shapes_blend`` and
-``visibility`` agree with the model on every expected result, and the unit
-matches both in the full build. A coverage build of the regression reaches
+The following table gives the measurements of ``overlap_perf`` and
+``overlap_commit`` in the full build, taken by ``make perf``. The step rate
+misses its target. Every pass issues in its own cycle and the unit issues
+one pass per cycle, so the rate is the inverse of the passes per step, and
+0.76 of the 1.79 passes per step are replays of lanes that met a sub-bank
+conflict. The window has no miss, no fill and no full MSHR file.
+
+=================================== ===========
+Metric                              Value
+=================================== ===========
+steps_per_cycle (counters)          0.558
+steps_per_cycle (probe)             0.558
+selected candidates 2 to 4          82.6%
+selected candidates 5 or more       3.0%
+passes per step 1, 2, 3, 4          41.8%, 39.8%, 15.9%, 2.6%
+replay groups per step 0, 1, 2, 3   42.1%, 41.6%, 14.5%, 1.9%
+replayed lanes per step, sub-bank   1.04
+replayed lanes per step, other      0
+lookups without a miss              1.000
+hit_rate (HITS / LOOKUPS)           0.728
+slots occupied, mean and minimum    255.9, 253
+commit_latency                      45,283 cycles
+commit_wait                         45,281
+commit_throughput_ratio             0.991
+=================================== ===========
+
+The commit latency misses the bound of section 5.1 of the interface
+specification, so ``overlap_commit`` fails. Every slot was busy at the
+commit, and the first ray of the new epoch was admitted only after the
+remaining rays of the two older jobs. The waiting job's descriptor was read
+40,841 cycles before the commit, but its first ray record and list only
+43,632 cycles after it, so the unit neither reads them ahead nor holds a
+reserved slot. The probe sees the slot taken 2 cycles after the COMMIT
+write's response, and COMMIT_WAIT counts from there.
+
+The baked cases ``perf``, ``shapes_small``, ``shapes_blend``,
+``visibility``, ``overlap``, ``mixed`` and ``mixed_blend`` agree with the
+model on every expected result, and the unit matches both in the full build.
+Against the float64 model, 99.56% of the 4,096 rays of ``mixed`` and
+``mixed_blend`` are within 2 LSB (2,039 of 2,048 in each). Of the 18 misses,
+12 part where d / (2 d_prev) is between 0.96 and 0.997 with both runs on the
+same branch of section 7.3, and 6 part at t below 0.3 through a difference of
+1 to 2% in d. ``shapes_small`` gives 93 of 96 (96.9%), and its three misses
+part at t near 0.1 with d / (2 d_prev) below 0.5, so the rule at
+d = 2 d_prev is not their cause. A coverage build of the regression reaches
 every cover group bin and every cover property except ``c_reads_full``, so
 no test has yet had 32 reads outstanding.
