@@ -525,8 +525,8 @@ R5 d >= 2 * d_prev                          torus_hole, random
 R6 waiter bits of a freed slot              fill_error_reuse
 R7 epochs 5, 6 and 5                        epoch_wait
 R8 results under write back-pressure        abort_running, write_hold
-R9 step rate                                perf
-R10 full-file waiters, commit throughput    mshr_full, commit_perf
+R9 step rate                                perf, overlap_perf
+R10 full-file waiters, commit throughput    mshr_full, commit_perf, overlap_commit
 R11 four misses in one pass                 four_miss
 Cache model counterexamples C1 to C5        proto_c1 to proto_c5
 =========================================== ================================================
