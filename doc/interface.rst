@@ -275,7 +275,10 @@ Offset Name          Counts
                      its value afterwards
 ====== ============= ======================================================
 
-Passes per step is PASSES / STEPS and the sample hit rate is HITS / LOOKUPS.
+Passes per step is PASSES / STEPS. The sample hit rate is
+1 - MISSES / LOOKUPS, the fraction of lookups that found their line in the
+cache. HITS / LOOKUPS is lower than that by the lookups that found their
+line but were replayed for a conflict or a fill write.
 
 3.6 Interrupt
 -------------
