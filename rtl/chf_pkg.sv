@@ -160,6 +160,66 @@ package chf_pkg;
   localparam int unsigned RAM_READ_LATENCY = 2;
 
   // ==========================================================================
+  // RAM macro selection
+  // ==========================================================================
+
+  // Footprint in units of 0.01 um squared
+  typedef struct packed {
+    int unsigned     depth;
+    int unsigned     width;
+    longint unsigned footprint;
+  } macro_shape_t;
+
+  localparam int unsigned MACRO_KINDS_MAX = 4;
+
+  typedef macro_shape_t [MACRO_KINDS_MAX-1:0] macro_shapes_t;
+
+  // LEF size in units of 0.01 um with the 2 um halo added on every side
+  localparam int unsigned MACRO_HALO = 200;
+
+  function automatic longint unsigned macro_footprint(int unsigned lef_width,
+                                                      int unsigned lef_height);
+    longint unsigned width;
+    longint unsigned height;
+    width  = 64'(lef_width) + 64'(2 * MACRO_HALO);
+    height = 64'(lef_height) + 64'(2 * MACRO_HALO);
+    return width * height;
+  endfunction
+
+  // Macro sizes are powers of two, so a shift rounds up the tile count
+  function automatic int unsigned macro_tiles_for(int unsigned size, int unsigned macro_size);
+    return (size + macro_size - 1) >> $clog2(macro_size);
+  endfunction
+
+  function automatic int unsigned macro_tile_count(
+      int unsigned depth, int unsigned width, int unsigned macro_depth, int unsigned macro_width);
+    return macro_tiles_for(depth, macro_depth) * macro_tiles_for(width, macro_width);
+  endfunction
+
+  function automatic longint unsigned macro_placed_area(int unsigned depth, int unsigned width,
+                                                        macro_shape_t shape);
+    return longint'(macro_tile_count(depth, width, shape.depth, shape.width)) * shape.footprint;
+  endfunction
+
+  // Smallest placed area, first kind on a tie
+  function automatic int unsigned macro_best_kind(int unsigned depth, int unsigned width,
+                                                  macro_shapes_t shapes, int unsigned kinds);
+    int unsigned     best;
+    longint unsigned best_area;
+    longint unsigned area;
+    best      = 0;
+    best_area = macro_placed_area(depth, width, shapes[0]);
+    for (int unsigned kind = 1; kind < kinds; kind++) begin
+      area = macro_placed_area(depth, width, shapes[kind]);
+      if (area < best_area) begin
+        best      = kind;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  // ==========================================================================
   // Field widths
   // ==========================================================================
 

@@ -28,49 +28,20 @@ module chf_ram_1r1w #(
   localparam int unsigned KIND_128X64 = 0;
   localparam int unsigned KIND_64X64 = 1;
   localparam int unsigned KINDS = 2;
-  localparam int unsigned MACRO_WIDTH = 64;
 
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      KIND_128X64: return 128;
-      default:     return 64;
-    endcase
+  function automatic chf_pkg::macro_shapes_t macro_shapes();
+    chf_pkg::macro_shapes_t shapes;
+    shapes = '0;
+    shapes[KIND_128X64] = '{
+        depth: 128,
+        width: 64,
+        footprint: chf_pkg::macro_footprint(836, 3360)
+    };
+    shapes[KIND_64X64] = '{depth: 64, width: 64, footprint: chf_pkg::macro_footprint(836, 2800)};
+    return shapes;
   endfunction
 
-  // Placed area in units of 0.01 um squared, LEF size plus the 2 um halo
-  function automatic longint unsigned macro_footprint(int unsigned kind);
-    case (kind)
-      KIND_128X64: return longint'(836 + 400) * longint'(3360 + 400);
-      default:     return longint'(836 + 400) * longint'(2800 + 400);
-    endcase
-  endfunction
-
-  // Macro sizes are powers of two, so a shift rounds up the tile count
-  function automatic int unsigned tiles_for(int unsigned size, int unsigned macro_size);
-    return (size + macro_size - 1) >> $clog2(macro_size);
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned kind);
-    int unsigned rows;
-    int unsigned columns;
-    rows = tiles_for(DEPTH, macro_depth(kind));
-    columns = tiles_for(WIDTH, MACRO_WIDTH);
-    return rows * columns;
-  endfunction
-
-  function automatic longint unsigned placed_area(int unsigned kind);
-    return longint'(tile_count(kind)) * macro_footprint(kind);
-  endfunction
-
-  // Smallest placed area, first kind on a tie
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      if (placed_area(kind) < placed_area(best)) best = kind;
-    end
-    return best;
-  endfunction
+  localparam chf_pkg::macro_shapes_t SHAPES = macro_shapes();
 
   if (LATENCY != chf_pkg::RAM_READ_LATENCY) begin : g_latency_check
     $error("chf_ram_1r1w latency %0d differs from the package", LATENCY);
@@ -101,11 +72,12 @@ module chf_ram_1r1w #(
       rdata_o <= read_q;
     end
   end else begin : g_macros
-    localparam int unsigned KIND = best_kind();
-    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
+    localparam int unsigned KIND = chf_pkg::macro_best_kind(DEPTH, WIDTH, SHAPES, KINDS);
+    localparam int unsigned MACRO_DEPTH = SHAPES[KIND].depth;
+    localparam int unsigned MACRO_WIDTH = SHAPES[KIND].width;
     localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = tiles_for(DEPTH, MACRO_DEPTH);
-    localparam int unsigned COLUMNS = tiles_for(WIDTH, MACRO_WIDTH);
+    localparam int unsigned ROWS = chf_pkg::macro_tiles_for(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLUMNS = chf_pkg::macro_tiles_for(WIDTH, MACRO_WIDTH);
     localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
 
     logic [MACRO_ADDR_WIDTH-1:0] macro_raddr;

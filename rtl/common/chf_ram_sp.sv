@@ -23,64 +23,35 @@ module chf_ram_sp #(
   localparam int unsigned FLOP_BITS = 4096;
   localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_BITS;
 
-  // Macro kinds
+  // Macro kinds. The halo in the footprint makes a few wide macros cheaper
+  // than many narrow ones of the same total area.
   localparam int unsigned KIND_128X64 = 0;
   localparam int unsigned KIND_64X256 = 1;
   localparam int unsigned KIND_256X256 = 2;
   localparam int unsigned KINDS = 3;
 
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      KIND_128X64: return 128;
-      KIND_64X256: return 64;
-      default:     return 256;
-    endcase
+  function automatic chf_pkg::macro_shapes_t macro_shapes();
+    chf_pkg::macro_shapes_t shapes;
+    shapes = '0;
+    shapes[KIND_128X64] = '{
+        depth: 128,
+        width: 64,
+        footprint: chf_pkg::macro_footprint(1672, 2160)
+    };
+    shapes[KIND_64X256] = '{
+        depth: 64,
+        width: 256,
+        footprint: chf_pkg::macro_footprint(3325, 4680)
+    };
+    shapes[KIND_256X256] = '{
+        depth: 256,
+        width: 256,
+        footprint: chf_pkg::macro_footprint(3325, 8400)
+    };
+    return shapes;
   endfunction
 
-  function automatic int unsigned macro_width(int unsigned kind);
-    case (kind)
-      KIND_128X64: return 64;
-      default:     return 256;
-    endcase
-  endfunction
-
-  // Placed area in units of 0.01 um squared, from the LEF size with the 2 um
-  // macro halo added on every side. The halo makes a few wide macros cheaper
-  // than many narrow ones of the same total area.
-  function automatic longint unsigned macro_footprint(int unsigned kind);
-    case (kind)
-      KIND_128X64: return longint'(1672 + 400) * longint'(2160 + 400);
-      KIND_64X256: return longint'(3325 + 400) * longint'(4680 + 400);
-      default:     return longint'(3325 + 400) * longint'(8400 + 400);
-    endcase
-  endfunction
-
-  // Macro sizes are powers of two, so a shift rounds up the tile count
-  function automatic int unsigned tiles_for(int unsigned size, int unsigned macro_size);
-    return (size + macro_size - 1) >> $clog2(macro_size);
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned kind);
-    int unsigned rows;
-    int unsigned columns;
-    rows = tiles_for(DEPTH, macro_depth(kind));
-    columns = tiles_for(WIDTH, macro_width(kind));
-    return rows * columns;
-  endfunction
-
-  function automatic longint unsigned placed_area(int unsigned kind);
-    return longint'(tile_count(kind)) * macro_footprint(kind);
-  endfunction
-
-  // Smallest placed area, first kind on a tie
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      if (placed_area(kind) < placed_area(best)) best = kind;
-    end
-    return best;
-  endfunction
+  localparam chf_pkg::macro_shapes_t SHAPES = macro_shapes();
 
   if (LATENCY != chf_pkg::RAM_READ_LATENCY) begin : g_latency_check
     $error("chf_ram_sp latency %0d differs from the package", LATENCY);
@@ -111,12 +82,12 @@ module chf_ram_sp #(
       rdata_o <= read_q;
     end
   end else begin : g_macros
-    localparam int unsigned KIND = best_kind();
-    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
-    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
+    localparam int unsigned KIND = chf_pkg::macro_best_kind(DEPTH, WIDTH, SHAPES, KINDS);
+    localparam int unsigned MACRO_DEPTH = SHAPES[KIND].depth;
+    localparam int unsigned MACRO_WIDTH = SHAPES[KIND].width;
     localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = tiles_for(DEPTH, MACRO_DEPTH);
-    localparam int unsigned COLUMNS = tiles_for(WIDTH, MACRO_WIDTH);
+    localparam int unsigned ROWS = chf_pkg::macro_tiles_for(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLUMNS = chf_pkg::macro_tiles_for(WIDTH, MACRO_WIDTH);
     localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
 
     logic [MACRO_ADDR_WIDTH-1:0] macro_addr;
