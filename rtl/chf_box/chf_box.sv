@@ -28,21 +28,19 @@ module chf_box
   localparam int unsigned PRODUCT_LATENCY = 2;
   localparam int unsigned OFFSET_LATENCY = 1;
   localparam int unsigned POSITION_LATENCY = PRODUCT_LATENCY + OFFSET_LATENCY;
-  localparam int unsigned TABLE_LATENCY = RAM_READ_LATENCY;
-  localparam int unsigned VIEW_DELAY = POSITION_LATENCY - TABLE_LATENCY;
+  localparam int unsigned ACCESS_LATENCY = 2;
+  localparam int unsigned TABLE_LATENCY = ACCESS_LATENCY + RAM_READ_LATENCY;
+  localparam int unsigned BOUND_AT = TABLE_LATENCY > POSITION_LATENCY ?
+      TABLE_LATENCY : POSITION_LATENCY;
+  localparam int unsigned VIEW_DELAY = BOUND_AT - TABLE_LATENCY;
+  localparam int unsigned POSITION_DELAY = BOUND_AT - POSITION_LATENCY;
   localparam int unsigned BOUND_LATENCY = 6;
   localparam int unsigned SELECT_LATENCY = 1;
   localparam int unsigned FLOOR_LATENCY = tree_latency(CANDS);
   localparam int unsigned PACK_LATENCY = FLOOR_LATENCY;
-  localparam int unsigned SELECT_AT = POSITION_LATENCY + BOUND_LATENCY;
+  localparam int unsigned SELECT_AT = BOUND_AT + BOUND_LATENCY;
   localparam int unsigned REDUCE_AT = SELECT_AT + SELECT_LATENCY;
   localparam int unsigned BUILD_AT = REDUCE_AT + FLOOR_LATENCY;
-
-  if (TABLE_LATENCY > POSITION_LATENCY) begin : g_view_check
-    $error(
-        "chf_box: table latency %0d exceeds position latency %0d", TABLE_LATENCY, POSITION_LATENCY
-    );
-  end
 
   if (REDUCE_AT + PACK_LATENCY != BUILD_AT) begin : g_pack_check
     $error("chf_box: packed lanes at %0d, floor at %0d", REDUCE_AT + PACK_LATENCY, BUILD_AT);
@@ -104,36 +102,77 @@ module chf_box
   // Lane tables
   // ==========================================================================
 
-  // Tokens write in the issue cycle, the same cycle in which other records
-  // read, so a table never sees a read and a write together.
+  // Every table access waits two cycles. The token index goes to chf_epoch
+  // from a register and its record comes back into one, so neither path
+  // crosses a unit boundary combinationally. Reads wait as long, so a token
+  // still has the tables to itself in its own slot.
+  typedef struct packed {
+    epoch_t            epoch;
+    inst_t [CANDS-1:0] inst;
+    inst_t             token_index;
+  } access_t;
+
   logic      [CANDS-1:0] table_read;
   logic                  table_write;
-  box_view_t             token_view;
+  logic      [CANDS-1:0] access_read_q [ACCESS_LATENCY];
+  logic                  access_write_q[ACCESS_LATENCY];
+  access_t               access_q      [ACCESS_LATENCY];
+  box_view_t             token_view_q;
   view_set_t             table_view;
 
-  assign token_index_o = issue_i.side.token_index;
-  assign token_view    = box_view(token_record_i);
-  assign table_write   = issue_valid_i && issue_i.side.kind == PASS_TOKEN;
-
-  for (genvar c = 0; c < CANDS; c++) begin : g_table
+  for (genvar c = 0; c < CANDS; c++) begin : g_read
     assign table_read[c] = issue_valid_i &&
         ((issue_i.side.kind == PASS_STEP && 4'(c) < issue_i.count) ||
          (issue_i.side.kind == PASS_REPLAY && issue_i.side.group_mask[c]));
+  end
 
+  assign table_write = issue_valid_i && issue_i.side.kind == PASS_TOKEN;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < ACCESS_LATENCY; stage++) begin
+        access_read_q[stage]  <= '0;
+        access_write_q[stage] <= 1'b0;
+      end
+    end else begin
+      access_read_q[0]  <= table_read;
+      access_write_q[0] <= table_write;
+      for (int stage = 1; stage < ACCESS_LATENCY; stage++) begin
+        access_read_q[stage]  <= access_read_q[stage-1];
+        access_write_q[stage] <= access_write_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    access_q[0] <= '{
+        epoch: issue_i.side.epoch,
+        inst: issue_i.inst,
+        token_index: issue_i.side.token_index
+    };
+    for (int stage = 1; stage < ACCESS_LATENCY; stage++) begin
+      access_q[stage] <= access_q[stage-1];
+    end
+    token_view_q <= box_view(token_record_i);
+  end
+
+  assign token_index_o = access_q[0].token_index;
+
+  for (genvar c = 0; c < CANDS; c++) begin : g_table
     chf_epoch_table #(
         .CFG   (CFG),
         .view_t(box_view_t)
     ) u_table (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .read_i       (table_read[c]),
-        .read_epoch_i (issue_i.side.epoch),
-        .read_inst_i  (issue_i.inst[c]),
+        .read_i       (access_read_q[ACCESS_LATENCY-1][c]),
+        .read_epoch_i (access_q[ACCESS_LATENCY-1].epoch),
+        .read_inst_i  (access_q[ACCESS_LATENCY-1].inst[c]),
         .read_data_o  (table_view[c]),
-        .write_i      (table_write),
-        .write_epoch_i(issue_i.side.epoch),
-        .write_inst_i (issue_i.side.token_index),
-        .write_data_i (token_view)
+        .write_i      (access_write_q[ACCESS_LATENCY-1]),
+        .write_epoch_i(access_q[ACCESS_LATENCY-1].epoch),
+        .write_inst_i (access_q[ACCESS_LATENCY-1].token_index),
+        .write_data_i (token_view_q)
     );
   end
 
@@ -191,6 +230,21 @@ module chf_box
 
   assign position_vector = {position_q[2], position_q[1], position_q[0]};
 
+  vector_t bound_position;
+  logic    bound_position_valid;
+
+  chf_delay #(
+      .T      (vector_t),
+      .LATENCY(POSITION_DELAY)
+  ) u_bound_position_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(record_valid[POSITION_LATENCY]),
+      .data_i (position_vector),
+      .valid_o(bound_position_valid),
+      .data_o (bound_position)
+  );
+
   // ==========================================================================
   // Box bounds
   // ==========================================================================
@@ -220,9 +274,9 @@ module chf_box
     fix_t lane_min     [3];
     fix_t lane_max     [3];
 
-    assign lane_position[0]        = position_q[0];
-    assign lane_position[1]        = position_q[1];
-    assign lane_position[2]        = position_q[2];
+    assign lane_position[0]        = bound_position[0];
+    assign lane_position[1]        = bound_position[1];
+    assign lane_position[2]        = bound_position[2];
     assign lane_min[0]             = view_aligned[c].box_min_x;
     assign lane_min[1]             = view_aligned[c].box_min_y;
     assign lane_min[2]             = view_aligned[c].box_min_z;
@@ -239,7 +293,7 @@ module chf_box
     ) u_lane (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .valid_i   (record_valid[POSITION_LATENCY]),
+        .valid_i   (record_valid[BOUND_AT]),
         .position_i(lane_position),
         .box_min_i (lane_min),
         .box_max_i (lane_max),
@@ -254,7 +308,7 @@ module chf_box
   ) u_field_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(record_valid[POSITION_LATENCY]),
+      .valid_i(record_valid[BOUND_AT]),
       .data_i (field_set),
       .valid_o(field_valid),
       .data_o (field_aligned)
@@ -549,7 +603,8 @@ module chf_box
 
   for (genvar c = 0; c < CANDS; c++) begin : g_lane_checks
     a_table_one_access :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(table_read[c] && table_write))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(access_read_q[ACCESS_LATENCY-1][c] && access_write_q[ACCESS_LATENCY-1]))
     else $error("chf_box: lane %0d table read and written in one cycle", c);
 
     a_bound_aligned :
@@ -564,7 +619,8 @@ module chf_box
   a_join_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       origin_valid == record_valid[PRODUCT_LATENCY] &&
-      view_valid == record_valid[POSITION_LATENCY] &&
+      view_valid == record_valid[BOUND_AT] &&
+      bound_position_valid == record_valid[BOUND_AT] &&
       field_valid == record_valid[SELECT_AT] &&
       select_valid == record_valid[SELECT_AT] &&
       floor_valid == build_valid && packed_valid == build_valid &&

@@ -316,6 +316,8 @@ module tb_box;
   int unsigned tokens_seen;
   int unsigned passes_pushed;
   int unsigned passes_seen;
+  int unsigned peak_queued;
+  bit          burst;
   int unsigned two_pass_counted;
   int unsigned rate;
   int unsigned full_rate_cycles;
@@ -407,6 +409,8 @@ module tb_box;
     reset_done = 1'b0;
     full_rate_cycles = 0;
     full_rate_issues = 0;
+    peak_queued = 0;
+    burst = 1'b0;
     clamped_bounds = 0;
     for (int k = 0; k <= CANDS; k++) selected_histogram[k] = 0;
     for (int e = 0; e < MAX_EPOCHS; e++) epoch_ready[e] = 1'b0;
@@ -446,6 +450,7 @@ module tb_box;
         passes_seen++;
       end
       passes_pushed += 32'(stat.passes);
+      if (passes_pushed - passes_seen > peak_queued) peak_queued = passes_pushed - passes_seen;
       two_pass_counted += 32'(stat.two_pass);
 
       // Mid-run reset with the tables kept
@@ -459,14 +464,20 @@ module tb_box;
         continue;
       end
 
-      // Traffic shape changes every 500 cycles
+      // Traffic shape changes every 500 cycles. A burst of two-pass replays
+      // pushes two passes per cycle and fills the pass FIFO.
       if (cycles % 500 == 0) begin
+        burst = 1'b0;
         case ($urandom_range(
-            0, 3
+            0, 4
         ))
           0: rate = 100;
           1: rate = 90;
           2: rate = 50;
+          3: begin
+            rate  = 100;
+            burst = 1'b1;
+          end
           default: rate = 10;
         endcase
       end
@@ -501,6 +512,10 @@ module tb_box;
             3:       record = random_issue(PASS_FINISH, epoch);
             default: record = random_issue(PASS_STEP, epoch);
           endcase
+          if (burst) begin
+            record = random_issue(PASS_REPLAY, epoch);
+            record.side.group_mask |= 8'h1f << $urandom_range(0, 3);
+          end
           issue_valid = 1'b1;
         end
         if (issue_valid) begin
@@ -537,6 +552,10 @@ module tb_box;
              clamped_bounds);
     $display("tb_box: selected per step 0..8: %p", selected_histogram);
     $display("tb_box: %0d issues in %0d full-rate cycles", full_rate_issues, full_rate_cycles);
+    $display("tb_box: at most %0d of %0d passes queued", peak_queued, DEPTH);
+
+    // Bursts queue passes past the FIFO head, into its banks
+    if (peak_queued <= DEPTH / 4) report($sformatf("FIFO held at most %0d passes", peak_queued));
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
