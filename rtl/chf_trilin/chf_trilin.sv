@@ -19,7 +19,7 @@ module chf_trilin
   // Latencies
   // ==========================================================================
 
-  localparam int unsigned LANE_LATENCY = 6;
+  localparam int unsigned LANE_LATENCY = 8;
 
   if (CFG.sampler_lanes != LANES) begin : g_lane_check
     $error("chf_trilin: built for %0d sampler lanes", LANES);

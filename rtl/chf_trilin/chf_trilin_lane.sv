@@ -5,7 +5,7 @@
 module chf_trilin_lane
   import chf_pkg::*;
 #(
-    parameter int unsigned LATENCY = 6
+    parameter int unsigned LATENCY = 8
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -19,8 +19,8 @@ module chf_trilin_lane
   // Latencies
   // ==========================================================================
 
-  localparam int unsigned LERP_X_LATENCY = 1;
-  localparam int unsigned LERP_Y_LATENCY = 1;
+  localparam int unsigned LERP_X_LATENCY = 2;
+  localparam int unsigned LERP_Y_LATENCY = 2;
   localparam int unsigned LERP_Z_LATENCY = 2;
   localparam int unsigned SCALE_LATENCY = 2;
   localparam int unsigned LERP_Y_AT = LERP_X_LATENCY;
@@ -110,14 +110,16 @@ module chf_trilin_lane
   // ==========================================================================
 
   // Sample s(a, b, c) sits in bank {z ^ c, y ^ b, x ^ a} of the base parity.
-  // Each lerp is written as s0 * (256 - W) + s1 * W, two narrow products
-  // summed in one tree, which is no deeper than a 16x16 multiply.
-  logic        [ 2:0] near_bank [2][2];
-  logic signed [ 7:0] near_x    [2][2];
-  logic signed [ 7:0] far_x     [2][2];
+  // Each lerp is s0 * (256 - W) + s1 * W, with the two products registered
+  // before their sum.
+  logic        [ 2:0] near_bank       [2][2];
+  logic signed [ 7:0] near_x          [2][2];
+  logic signed [ 7:0] far_x           [2][2];
   logic        [ 8:0] rest_x;
-  logic signed [17:0] lerp_x_sum[2][2];
-  logic signed [15:0] lerp_x_q  [2][2];
+  logic signed [16:0] near_product_x_q[2][2];
+  logic signed [16:0] far_product_x_q [2][2];
+  logic signed [16:0] lerp_x_sum      [2][2];
+  logic signed [15:0] lerp_x_q        [2][2];
 
   assign rest_x = 9'd256 - 9'(lane_i.weight_x);
 
@@ -127,8 +129,23 @@ module chf_trilin_lane
         near_bank[b][c] = lane_i.parity ^ {c[0], b[0], 1'b0};
         near_x[b][c] = lane_i.sample[near_bank[b][c]];
         far_x[b][c] = lane_i.sample[near_bank[b][c]^3'b001];
-        lerp_x_sum[b][c] = near_x[b][c] * $signed({1'b0, rest_x}) +
-            far_x[b][c] * $signed({1'b0, lane_i.weight_x});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < 2; c++) begin
+        near_product_x_q[b][c] <= 17'(near_x[b][c] * $signed({1'b0, rest_x}));
+        far_product_x_q[b][c]  <= 17'(far_x[b][c] * $signed({1'b0, lane_i.weight_x}));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < 2; c++) begin
+        lerp_x_sum[b][c] = near_product_x_q[b][c] + far_product_x_q[b][c];
       end
     end
   end
@@ -146,15 +163,23 @@ module chf_trilin_lane
   // ==========================================================================
 
   logic        [ 8:0] rest_y;
-  logic signed [25:0] lerp_y_sum[2];
-  logic signed [23:0] lerp_y_q  [2];
+  logic signed [24:0] near_product_y_q[2];
+  logic signed [24:0] far_product_y_q [2];
+  logic signed [24:0] lerp_y_sum      [2];
+  logic signed [23:0] lerp_y_q        [2];
 
   assign rest_y = 9'd256 - 9'(weight_y);
 
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < 2; c++) begin
+      near_product_y_q[c] <= 25'(lerp_x_q[0][c] * $signed({1'b0, rest_y}));
+      far_product_y_q[c]  <= 25'(lerp_x_q[1][c] * $signed({1'b0, weight_y}));
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      lerp_y_sum[c] = lerp_x_q[0][c] * $signed({1'b0, rest_y}) +
-          lerp_x_q[1][c] * $signed({1'b0, weight_y});
+      lerp_y_sum[c] = near_product_y_q[c] + far_product_y_q[c];
     end
   end
 
@@ -245,9 +270,9 @@ module chf_trilin_lane
   end
 
   logic unused_bits;
-  assign unused_bits = ^{scale_low_q[11:0], lerp_x_sum[0][0][17:16], lerp_x_sum[0][1][17:16],
-                         lerp_x_sum[1][0][17:16], lerp_x_sum[1][1][17:16], lerp_y_sum[0][25:24],
-                         lerp_y_sum[1][25:24], lerp_z_low_sum[24], lerp_z_high_sum[17:16], lerp_z_low_q[7:0]};
+  assign unused_bits = ^{scale_low_q[11:0], lerp_x_sum[0][0][16], lerp_x_sum[0][1][16],
+                         lerp_x_sum[1][0][16], lerp_x_sum[1][1][16], lerp_y_sum[0][24],
+                         lerp_y_sum[1][24], lerp_z_low_sum[24], lerp_z_high_sum[17:16], lerp_z_low_q[7:0]};
 
   // ==========================================================================
   // Assertions
