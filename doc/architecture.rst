@@ -90,8 +90,17 @@ of one. The passes of one group are pushed together and leave the FIFO on
 consecutive cycles. ``group_first`` and ``group_last`` mark them. TOKEN and
 FINISH records build one pass with no lane.
 
-The pass FIFO takes up to two pushes and gives one pop per cycle, and pops
-whenever it is not empty.
+The pass FIFO takes up to two pushes and gives one pop per cycle. It holds
+``CFG.pass_fifo_depth`` passes in two ``chf_ram_1r1w`` banks and a head of
+four registered slots. Pass n in bank order is written to bank n mod 2, so
+the two pushes of a cycle always meet different banks, and one bank is read
+per cycle. While the banks are empty and the head has room, pushes are
+written straight into the head, and a pass pushed in one cycle can be popped
+in the next. Otherwise pushes go to the banks and the head is refilled from
+them. A head slot is taken in FIFO order when its bank read is issued and is
+filled ``RAM_READ_LATENCY`` cycles later, so the head keeps one pop per cycle
+while passes wait in the banks. The FIFO pops whenever its oldest head slot
+is filled. A pass holds its credit while it is in a bank or a head slot.
 
 3.4 Lanes after the box stage
 -----------------------------
@@ -153,6 +162,25 @@ when ``first_step`` is set) and 0 for the others. A group with its error flag
 set finishes as MEM_ERROR with the completed step count and exit t =
 ``side.t``.
 
+3.7 Stage latencies
+-------------------
+
+The following table gives the fixed latencies around the pass FIFO, in
+cycles from a record entering the unit to its result leaving it.
+
+============================ ======= ==========================================
+Stage                        Latency Made of
+============================ ======= ==========================================
+``chf_box``, issue to push   14      Table access (2) and read (2), bound (6),
+                                     selection (1), box floor tree (3)
+Pass FIFO, push to pop       1       Through the head when the banks are empty
+``chf_xform``                10      Table access (2) and read (2), partial
+                                     products (1), adder tree (3),
+                                     translation (1), decode (1)
+``chf_trilin``               8       x and y products (1 each) and sums
+                                     (1 each), z (2), distance scale (2)
+============================ ======= ==========================================
+
 4 Ray slots
 ===========
 
@@ -203,7 +231,9 @@ free slot (or holds the commit pending), copies the scalars of
 with the slot. ``chf_rayq`` then issues 16 tokens, index 0 to 15. A token
 writes record ``index`` of the staging bank into every box-lane and
 sampler-lane slot table at entry (slot, index) as it passes ``chf_box`` and
-``chf_xform``, which read the record from ``chf_epoch`` by index. At
+``chf_xform``, which read the record from ``chf_epoch`` by index. Each unit
+drives the index from a register and registers the record it gets back, so
+the select in ``chf_epoch`` is the only logic on that path. At
 ``chf_bcache`` it applies invalidate entry ``index`` and, for index 0, the
 indirection range of the slot's scalars, and then ``token_done_o`` reports it
 (``last`` for index 15). The last one clears STAGING_BUSY in ``chf_epoch``
@@ -212,8 +242,9 @@ cannot change while tokens are in flight, so reading it by index is safe.
 
 The slot tables are ``chf_epoch_table`` instances placed beside the lanes
 that read them, one per lane, each a single-port RAM of
-``epoch_slots * instances`` entries. A token occupies the pass slot in which
-it writes, so no lane reads a table in that cycle.
+``epoch_slots * instances`` entries. Every table access, read or write, is
+made two cycles after its record enters the unit. A token therefore occupies
+the pass slot in which it writes, so no lane reads a table in that cycle.
 
 A slot's reference count counts admitted rays that have not been freed and
 fetched jobs bound to it that are still admitting. ``job_ref`` and
