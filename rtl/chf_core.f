@@ -31,6 +31,5 @@ rtl/chf_trilin/chf_trilin_lane.sv
 rtl/chf_fold/chf_fold.sv
 rtl/chf_fold/chf_fold_blend.sv
 rtl/chf_cone/chf_cone.sv
-rtl/chf_cone/chf_cone_mul.sv
 rtl/chf_result/chf_result.sv
 rtl/chf_top.sv

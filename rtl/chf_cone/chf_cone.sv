@@ -26,9 +26,9 @@ module chf_cone
   localparam int unsigned READ_LATENCY = RAM_READ_LATENCY;
   localparam int unsigned SHORT_PRODUCT_LATENCY = 2;
   localparam int unsigned WIDE_PRODUCT_LATENCY = 3;
-  localparam int unsigned RECIP_LATENCY = 17;
-  localparam int unsigned RECIP_NUMERATOR_LATENCY = 8;
-  localparam int unsigned SQRT_LATENCY = 26;
+  localparam int unsigned RECIP_LATENCY = 16;
+  localparam int unsigned RECIP_NUMERATOR_LATENCY = 7;
+  localparam int unsigned SQRT_LATENCY = 22;
 
   // Stages counted from fold_valid_i
   localparam int unsigned FRONT_STAGE = READ_LATENCY;
@@ -172,7 +172,7 @@ module chf_cone
   assign stored = cone_entry_t'(stored_bits);
 
   // E * T, S * D and D * D start with the record
-  chf_cone_mul #(
+  chf_mul #(
       .A_W    (32),
       .B_W    (16),
       .LATENCY(SHORT_PRODUCT_LATENCY)
@@ -186,7 +186,7 @@ module chf_cone
       .product_o(threshold_product)
   );
 
-  chf_cone_mul #(
+  chf_mul #(
       .A_W    (31),
       .B_W    (16),
       .LATENCY(SHORT_PRODUCT_LATENCY)
@@ -200,7 +200,7 @@ module chf_cone
       .product_o(advance_product)
   );
 
-  chf_cone_mul #(
+  chf_mul #(
       .A_W    (31),
       .B_W    (31),
       .LATENCY(WIDE_PRODUCT_LATENCY)
@@ -402,7 +402,7 @@ module chf_cone
   logic [30:0] root;
   logic        root_valid;
 
-  chf_cone_mul #(
+  chf_mul #(
       .A_W    (31),
       .B_W    (32),
       .LATENCY(WIDE_PRODUCT_LATENCY)
@@ -455,7 +455,7 @@ module chf_cone
   logic [16:0] ratio;
   logic        ratio_valid;
 
-  chf_cone_mul #(
+  chf_mul #(
       .A_W    (31),
       .B_W    (16),
       .LATENCY(SHORT_PRODUCT_LATENCY)

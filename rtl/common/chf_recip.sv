@@ -6,8 +6,8 @@ module chf_recip #(
     parameter int unsigned NUM_W             = 62,
     parameter int unsigned DEN_W             = 32,
     parameter int unsigned QUO_W             = 31,
-    parameter int unsigned LATENCY           = 17,
-    parameter int unsigned NUMERATOR_LATENCY = 8
+    parameter int unsigned LATENCY           = 16,
+    parameter int unsigned NUMERATOR_LATENCY = 7
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -24,468 +24,93 @@ module chf_recip #(
 
   // The result is min(floor(N / D), 2^QUO_W - 1), and all ones for D = 0.
   //
-  // The numerator is sampled NUMERATOR_STAGE cycles after its divisor, when
-  // the reciprocal is ready, so a caller whose numerator is late loses
-  // nothing. Callers pass the latencies they were built for and elaboration
-  // checks them.
-  //
-  // Error bound: the seed table keeps |1 - x*y0| <= 2^-9, so the truncated
-  // series y = y0*(1+e)*(1+e*e), with every rounding downwards, satisfies
-  // 0 <= 1 - x*y < 2^-31.3; with the numerator cut below the divisor's
-  // leading bit and the floor, the estimate lies in [q - 2, q], so the
-  // remainder is in [0, 3D) and two compares against D and 2D finish it.
-  localparam int unsigned STAGES = 17;
-  localparam int unsigned NUMERATOR_STAGE = 9;
-  localparam int unsigned QUOTIENT_STAGE = 14;
-  localparam int unsigned CHECK_STAGE = 16;
+  // The numerator is sampled SEED_LATENCY cycles after its divisor, when the
+  // reciprocal is ready, so a caller whose numerator is late loses nothing.
+  // Callers pass the latencies they were built for and elaboration checks
+  // them.
+  localparam int unsigned SEED_LATENCY = 9;
+  localparam int unsigned QUOTIENT_LATENCY = 7;
+  localparam int unsigned STAGES = SEED_LATENCY + QUOTIENT_LATENCY;
 
   if (LATENCY != STAGES) begin : g_latency_check
     $error("chf_recip: latency is %0d, caller expects %0d", STAGES, LATENCY);
   end
 
-  if (NUMERATOR_LATENCY != STAGES - NUMERATOR_STAGE) begin : g_numerator_check
+  if (NUMERATOR_LATENCY != QUOTIENT_LATENCY) begin : g_numerator_check
     $error(
         "chf_recip: numerator latency is %0d, caller expects %0d",
-        STAGES - NUMERATOR_STAGE,
+        QUOTIENT_LATENCY,
         NUMERATOR_LATENCY
     );
   end
 
-  if (DEN_W < 1 || DEN_W > 32 || QUO_W < 1 || QUO_W > 31 || NUM_W < 1 || NUM_W > 64)
-  begin : g_width_check
-    $error("chf_recip: unsupported widths %0d / %0d -> %0d", NUM_W, DEN_W, QUO_W);
-  end
-
   // ==========================================================================
-  // Seed table
+  // Reciprocal
   // ==========================================================================
 
-  // Entry i covers x in [(256 + i) / 512, (257 + i) / 512) and holds
-  // round(2^16 * 2 / (a + b)) - 2^16, the best constant 1.16 reciprocal
-  // with its leading one dropped.
-  function automatic logic [255:0][15:0] seed_table();
-    logic [255:0][15:0] table_value;
-    logic [31:0] twice;
-    for (int unsigned index = 0; index < 256; index++) begin
-      twice = (32'd1 << 27) / (32'd513 + 32'(2 * index));
-      table_value[index] = 16'(((twice + 32'd1) >> 1) - 32'd65536);
-    end
-    return table_value;
-  endfunction
+  logic             seed_valid;
+  logic [     34:0] recip;
+  logic [      4:0] shift;
+  logic             zero;
+  logic [DEN_W-1:0] divisor_late;
+  logic             divisor_valid;
 
-  localparam logic [255:0][15:0] SEED = seed_table();
-
-  function automatic logic [5:0] leading_zeros(logic [31:0] value);
-    logic [5:0] count;
-    count = 6'd32;
-    for (int unsigned position = 0; position < 32; position++) begin
-      if (value[position]) count = 6'(31 - position);
-    end
-    return count;
-  endfunction
-
-  // ==========================================================================
-  // Valid pipeline
-  // ==========================================================================
-
-  logic [STAGES-1:0] valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[STAGES-2:0], valid_i};
-    end
-  end
-
-  assign valid_o = valid_q[STAGES-1];
-
-  // ==========================================================================
-  // Normalize the divisor
-  // ==========================================================================
-
-  logic [31:0] divisor;
-  logic [ 5:0] divisor_zeros;
-  logic [31:0] norm_q;
-  logic [ 4:0] shift_q;
-  logic        zero_q;
-
-  assign divisor       = 32'(divisor_i);
-  assign divisor_zeros = leading_zeros(divisor);
-
-  always_ff @(posedge clk_i) begin
-    norm_q  <= divisor << divisor_zeros;
-    shift_q <= 5'(6'd31 - divisor_zeros);
-    zero_q  <= divisor == '0;
-  end
-
-  // ==========================================================================
-  // Seed
-  // ==========================================================================
-
-  logic [31:0] norm_seed_q;
-  logic [15:0] seed_q;
-
-  always_ff @(posedge clk_i) begin
-    norm_seed_q <= norm_q;
-    seed_q      <= SEED[norm_q[30:23]];
-  end
-
-  // ==========================================================================
-  // First error term
-  // ==========================================================================
-
-  // x * y0 = (m * 2^16 + m * seed) / 2^48, needed mod 2^41 only, because
-  // 1 - x * y0 is below 2^-9 in magnitude.
-  logic [31:0] seed_low_q;
-  logic [31:0] seed_high_q;
-  logic [24:0] norm_error_q;
-  logic [15:0] seed_error_q;
-
-  always_ff @(posedge clk_i) begin
-    seed_low_q   <= norm_seed_q[15:0] * seed_q;
-    seed_high_q  <= norm_seed_q[31:16] * seed_q;
-    norm_error_q <= norm_seed_q[24:0];
-    seed_error_q <= seed_q;
-  end
-
-  // Bits 40:14 of the product. Its complement is floor((2^48 - P - 1) / 2^14),
-  // the error rounded down, and the complement on the sign is the magnitude
-  // rounded towards zero.
-  logic        [24:0] product_middle;
-  logic        [26:0] product_window;
-  logic signed [26:0] error_q;
-  logic        [25:0] magnitude_q;
-  logic        [15:0] seed_step_q;
-
-  assign product_middle = norm_error_q + 25'(seed_low_q[31:16]) + seed_high_q[24:0];
-  assign product_window = {product_middle, seed_low_q[15:14]};
-
-  always_ff @(posedge clk_i) begin
-    error_q     <= ~product_window;
-    magnitude_q <= product_window[25:0] ^ {26{product_window[26]}};
-    seed_step_q <= seed_error_q;
-  end
-
-  // ==========================================================================
-  // Newton step and square of the error
-  // ==========================================================================
-
-  logic        [31:0] step_low_q;
-  logic signed [27:0] step_high_q;
-  logic signed [26:0] error_step_q;
-  logic        [31:0] square_low_q;
-  logic        [17:0] square_cross_q;
-  logic        [ 2:0] square_high_q;
-  logic        [15:0] seed_sum_q;
-
-  logic        [17:0] magnitude_26;
-  logic signed [10:0] error_high;
-
-  assign magnitude_26 = magnitude_q[25:8];
-  assign error_high   = error_q[26:16];
-
-  always_ff @(posedge clk_i) begin
-    step_low_q     <= seed_step_q * error_q[15:0];
-    step_high_q    <= $signed({1'b0, seed_step_q}) * error_high;
-    error_step_q   <= error_q;
-    square_low_q   <= magnitude_26[15:0] * magnitude_26[15:0];
-    square_cross_q <= magnitude_26[17:16] * magnitude_26[15:0];
-    square_high_q  <= 3'(magnitude_26[17:16] * magnitude_26[17:16]);
-    seed_sum_q     <= seed_step_q;
-  end
-
-  // delta = floor(y0 * e / 2^16) at 2^-34, s = floor(u^2 / 2^18) at 2^-34
-  logic signed [28:0] delta;
-  logic        [34:0] error_square;
-  logic signed [28:0] delta_q;
-  logic        [16:0] square_q;
-  logic        [15:0] seed_first_q;
-
-  assign delta = 29'(error_step_q) + 29'(step_high_q) + 29'($signed({1'b0, step_low_q[31:16]}));
-  assign error_square = 35'(square_low_q) + {square_cross_q, 17'd0} + {square_high_q, 32'd0};
-
-  always_ff @(posedge clk_i) begin
-    delta_q      <= delta;
-    square_q     <= error_square[34:18];
-    seed_first_q <= seed_sum_q;
-  end
-
-  // y1 = y0 + delta, 1.34
-  logic [16:0] first_high;
-  logic [34:0] first_q;
-  logic [16:0] square_first_q;
-
-  assign first_high = {1'b1, seed_first_q} + 17'(delta_q >>> 18);
-
-  always_ff @(posedge clk_i) begin
-    first_q        <= {first_high, delta_q[17:0]};
-    square_first_q <= square_q;
-  end
-
-  // ==========================================================================
-  // Second correction
-  // ==========================================================================
-
-  // t = floor(y1' * s) with y1' the 1.16 truncation of y1
-  logic [31:0] tail_product_q;
-  logic [34:0] first_tail_q;
-  logic [16:0] first_high_inc_q;
-  logic [16:0] square_tail_q;
-
-  always_ff @(posedge clk_i) begin
-    tail_product_q   <= first_q[33:18] * square_first_q[15:0];
-    first_tail_q     <= first_q;
-    first_high_inc_q <= first_q[34:18] + 17'd1;
-    square_tail_q    <= square_first_q;
-  end
-
-  logic [18:0] tail;
-  logic [18:0] tail_q;
-  logic [34:0] first_sum_q;
-  logic [16:0] first_sum_inc_q;
-
-  assign tail = 19'(tail_product_q[31:16])
-              + (square_tail_q[16] ? 19'(first_tail_q[33:18]) : 19'd0)
-              + (first_tail_q[34] ? 19'(square_tail_q) : 19'd0);
-
-  always_ff @(posedge clk_i) begin
-    tail_q          <= tail;
-    first_sum_q     <= first_tail_q;
-    first_sum_inc_q <= first_high_inc_q;
-  end
-
-  // The tail is below 2^17.1, so at most one carry reaches bit 18
-  logic [19:0] recip_low;
-  logic [34:0] recip_q;
-
-  assign recip_low = 20'(first_sum_q[17:0]) + 20'(tail_q);
-
-  always_ff @(posedge clk_i) begin
-    recip_q <= {recip_low[18] ? first_sum_inc_q : first_sum_q[34:18], recip_low[17:0]};
-  end
-
-  // ==========================================================================
-  // Divisor side-band
-  // ==========================================================================
-
-  typedef struct packed {
-    logic        zero;
-    logic [4:0]  shift;
-    logic [31:0] divisor;
-  } divisor_side_t;
-
-  divisor_side_t        divisor_entry;
-  divisor_side_t        divisor_late;
-  logic                 divisor_valid;
-
-  // The divisor is registered once with the normalization
-  logic          [31:0] divisor_q;
-
-  always_ff @(posedge clk_i) begin
-    divisor_q <= divisor;
-  end
-
-  assign divisor_entry = '{zero: zero_q, shift: shift_q, divisor: divisor_q};
+  chf_recip_seed #(
+      .DEN_W  (DEN_W),
+      .LATENCY(SEED_LATENCY)
+  ) u_seed (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (valid_i),
+      .divisor_i(divisor_i),
+      .valid_o  (seed_valid),
+      .recip_o  (recip),
+      .shift_o  (shift),
+      .zero_o   (zero)
+  );
 
   chf_delay #(
-      .T      (divisor_side_t),
-      .LATENCY(NUMERATOR_STAGE - 1)
+      .T      (logic [DEN_W-1:0]),
+      .LATENCY(SEED_LATENCY)
   ) u_divisor_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(valid_q[0]),
-      .data_i (divisor_entry),
+      .valid_i(valid_i),
+      .data_i (divisor_i),
       .valid_o(divisor_valid),
       .data_o (divisor_late)
   );
 
   // ==========================================================================
-  // Numerator
+  // Quotient
   // ==========================================================================
 
-  logic [63:0] numerator;
-  logic        saturate;
-  logic [31:0] head_q;
-
-  typedef struct packed {
-    logic        saturate;
-    logic [33:0] numerator;
-    logic [31:0] divisor;
-  } check_side_t;
-
-  check_side_t check_entry_q;
-
-  assign numerator = 64'(numerator_i);
-  assign saturate  = divisor_late.zero || ((numerator >> QUO_W) >= 64'(divisor_late.divisor));
-
-  always_ff @(posedge clk_i) begin
-    head_q <= 32'(numerator >> divisor_late.shift);
-    check_entry_q <= '{
-        saturate: saturate,
-        numerator: numerator[33:0],
-        divisor: divisor_late.divisor
-    };
-  end
-
-  // ==========================================================================
-  // Quotient estimate
-  // ==========================================================================
-
-  // floor(head * y / 2^35) from six partial products
-  logic [31:0] part_00_q;
-  logic [31:0] part_01_q;
-  logic [31:0] part_10_q;
-  logic [31:0] part_11_q;
-  logic [18:0] part_02_q;
-  logic [18:0] part_12_q;
-
-  always_ff @(posedge clk_i) begin
-    part_00_q <= head_q[15:0] * recip_q[15:0];
-    part_01_q <= head_q[15:0] * recip_q[31:16];
-    part_10_q <= head_q[31:16] * recip_q[15:0];
-    part_11_q <= head_q[31:16] * recip_q[31:16];
-    part_02_q <= head_q[15:0] * recip_q[34:32];
-    part_12_q <= head_q[31:16] * recip_q[34:32];
-  end
-
-  logic [33:0] sum_16_q;
-  logic [32:0] sum_32_q;
-  logic [18:0] sum_48_q;
-
-  always_ff @(posedge clk_i) begin
-    sum_16_q <= 34'(part_00_q[31:16]) + 34'(part_01_q) + 34'(part_10_q);
-    sum_32_q <= 33'(part_11_q) + 33'(part_02_q);
-    sum_48_q <= part_12_q;
-  end
-
-  logic [18:0] gather_low_q;
-  logic [18:0] gather_high_q;
-
-  // The product is below 2^67, so the part above bit 48 fits 19 bits
-  always_ff @(posedge clk_i) begin
-    gather_low_q  <= 19'(sum_16_q[33:16]) + 19'(sum_32_q[15:0]);
-    gather_high_q <= 19'(sum_32_q[32:16]) + sum_48_q;
-  end
-
-  logic [18:0] estimate_high;
-  logic [31:0] estimate_q;
-
-  assign estimate_high = gather_high_q + 19'(gather_low_q[18:16]);
-
-  always_ff @(posedge clk_i) begin
-    estimate_q <= {estimate_high, gather_low_q[15:3]};
-  end
-
-  // ==========================================================================
-  // Remainder and correction
-  // ==========================================================================
-
-  check_side_t check_side;
-  logic        check_valid;
-
-  chf_delay #(
-      .T      (check_side_t),
-      .LATENCY(QUOTIENT_STAGE - NUMERATOR_STAGE - 1)
-  ) u_check_delay (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_q[NUMERATOR_STAGE]),
-      .data_i (check_entry_q),
-      .valid_o(check_valid),
-      .data_o (check_side)
+  chf_recip_quotient #(
+      .NUM_W  (NUM_W),
+      .DEN_W  (DEN_W),
+      .QUO_W  (QUO_W),
+      .LATENCY(QUOTIENT_LATENCY)
+  ) u_quotient (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (seed_valid),
+      .numerator_i(numerator_i),
+      .divisor_i  (divisor_late),
+      .recip_i    (recip),
+      .shift_i    (shift),
+      .zero_i     (zero),
+      .valid_o    (valid_o),
+      .quotient_o (quotient_o)
   );
-
-  // Low 34 bits of estimate * divisor
-  logic [31:0] rem_00_q;
-  logic [17:0] rem_01_q;
-  logic [17:0] rem_10_q;
-  logic [1:0] rem_11_q;
-  logic [31:0] estimate_1_q;
-  logic [31:0] estimate_plus_1_q;
-  logic [31:0] estimate_plus_2_q;
-  check_side_t check_1_q;
-
-  always_ff @(posedge clk_i) begin
-    rem_00_q          <= estimate_q[15:0] * check_side.divisor[15:0];
-    rem_01_q          <= 18'(estimate_q[15:0] * check_side.divisor[31:16]);
-    rem_10_q          <= 18'(estimate_q[31:16] * check_side.divisor[15:0]);
-    rem_11_q          <= 2'(estimate_q[17:16] * check_side.divisor[17:16]);
-    estimate_1_q      <= estimate_q;
-    estimate_plus_1_q <= estimate_q + 32'd1;
-    estimate_plus_2_q <= estimate_q + 32'd2;
-    check_1_q         <= check_side;
-  end
-
-  logic [17:0] rem_high;
-  logic [33:0] taken_q;
-  logic [31:0] estimate_2_q;
-  logic [31:0] estimate_plus_1_2_q;
-  logic [31:0] estimate_plus_2_2_q;
-  check_side_t check_2_q;
-
-  assign rem_high = 18'(rem_00_q[31:16]) + rem_01_q + rem_10_q + {rem_11_q, 16'd0};
-
-  always_ff @(posedge clk_i) begin
-    taken_q             <= {rem_high, rem_00_q[15:0]};
-    estimate_2_q        <= estimate_1_q;
-    estimate_plus_1_2_q <= estimate_plus_1_q;
-    estimate_plus_2_2_q <= estimate_plus_2_q;
-    check_2_q           <= check_1_q;
-  end
-
-  // remainder - D and remainder - 2D, mod 2^34, signed
-  logic [33:0] excess_1;
-  logic [33:0] excess_2;
-  logic [31:0] quotient;
-
-  assign excess_1 = check_2_q.numerator - taken_q - 34'(check_2_q.divisor);
-  assign excess_2 = check_2_q.numerator - taken_q - {1'b0, check_2_q.divisor, 1'b0};
-
-  always_comb begin
-    if (!excess_2[33]) quotient = estimate_plus_2_2_q;
-    else if (!excess_1[33]) quotient = estimate_plus_1_2_q;
-    else quotient = estimate_2_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    quotient_o <= check_2_q.saturate ? '1 : quotient[QUO_W-1:0];
-  end
-
-  // Product bits below the kept window, and the sign-only differences
-  logic unused_bits;
-  assign unused_bits = ^{seed_low_q[13:0], seed_high_q[31:25], magnitude_q[7:0], step_low_q[15:0],
-                         error_square[17:0], tail_product_q[15:0], part_00_q[15:0], sum_16_q[15:0],
-                         gather_low_q[2:0], excess_1[32:0], excess_2[32:0], quotient[31:QUO_W]};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [33:0] remainder;
-  assign remainder = check_2_q.numerator - taken_q;
-
   a_divisor_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      divisor_valid == valid_q[NUMERATOR_STAGE-1])
-  else $error("chf_recip: divisor side-band out of step");
-
-  a_check_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_valid == valid_q[QUOTIENT_STAGE-1])
-  else $error("chf_recip: remainder side-band out of step");
-
-  // The estimate is never above the quotient and at most two below it
-  a_error_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(valid_q[CHECK_STAGE-1] && !check_2_q.saturate &&
-        (remainder >= 34'(3) * 34'(check_2_q.divisor))))
-  else $error("chf_recip: estimate outside its error bound");
-
-  a_single_carry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(valid_q[NUMERATOR_STAGE-1] && recip_low[19]))
-  else $error("chf_recip: reciprocal tail overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) divisor_valid == seed_valid)
+  else $error("chf_recip: divisor out of step with its reciprocal");
 `endif
 
 endmodule

@@ -3,8 +3,10 @@
 // ============================================================================
 
 module delay_checker #(
-    parameter int unsigned LATENCY = 1,
-    parameter int unsigned CYCLES  = 20000
+    parameter int unsigned LATENCY   = 1,
+    parameter bit          ON_RAM    = 1'b0,
+    parameter int unsigned PAYLOAD_W = 1,
+    parameter int unsigned CYCLES    = 20000
 ) (
     input  logic clk_i,
     output int   errors_o,
@@ -12,9 +14,10 @@ module delay_checker #(
 );
 
   typedef struct packed {
-    logic [7:0] slot;
-    logic [2:0] lane;
-    logic       last;
+    logic [PAYLOAD_W-1:0] payload;
+    logic [7:0]           slot;
+    logic [2:0]           lane;
+    logic                 last;
   } side_t;
 
   logic  rst_n;
@@ -25,7 +28,8 @@ module delay_checker #(
 
   chf_delay #(
       .T      (side_t),
-      .LATENCY(LATENCY)
+      .LATENCY(LATENCY),
+      .ON_RAM (ON_RAM)
   ) u_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
@@ -43,7 +47,9 @@ module delay_checker #(
   task automatic fail(string message);
     errors_o++;
     if (errors_o <= 10)
-      $display("ERROR: chf_delay latency %0d at %0t: %s", LATENCY, $time, message);
+      $display(
+          "ERROR: chf_delay latency %0d (RAM %0d) at %0t: %s", LATENCY, ON_RAM, $time, message
+      );
   endtask
 
   task automatic check_outputs();
@@ -89,8 +95,10 @@ module delay_checker #(
       if (LATENCY > 0) check_outputs();
 
       if (cycle % 400 == 0) valid_percent = $urandom_range(100);
-      valid_in         = $urandom_range(99) < valid_percent;
-      data_in          = side_t'($urandom);
+      valid_in = $urandom_range(99) < valid_percent;
+      for (int unsigned bit_index = 0; bit_index < $bits(side_t); bit_index += 32) begin
+        data_in = {data_in, 32'($urandom)};
+      end
       history_valid[0] = valid_in;
       history_data[0]  = data_in;
 

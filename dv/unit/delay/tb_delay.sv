@@ -4,7 +4,8 @@
 
 module tb_delay;
 
-  localparam int unsigned CHECKERS = 5;
+  localparam int unsigned CHECKERS = 8;
+  localparam int unsigned SYNC = CHECKERS - 1;
 
   logic clk;
   int   errors[CHECKERS];
@@ -44,6 +45,33 @@ module tb_delay;
       .done_o(done[3])
   );
 
+  // On a RAM: the shortest lag, a flop-array RAM and a macro RAM
+  delay_checker #(
+      .LATENCY(3),
+      .ON_RAM (1'b1)
+  ) u_ram_3 (
+      .clk_i(clk),
+      .errors_o(errors[4]),
+      .done_o(done[4])
+  );
+  delay_checker #(
+      .LATENCY(12),
+      .ON_RAM (1'b1)
+  ) u_ram_12 (
+      .clk_i(clk),
+      .errors_o(errors[5]),
+      .done_o(done[5])
+  );
+  delay_checker #(
+      .LATENCY  (29),
+      .ON_RAM   (1'b1),
+      .PAYLOAD_W(152)
+  ) u_ram_29 (
+      .clk_i(clk),
+      .errors_o(errors[6]),
+      .done_o(done[6])
+  );
+
   // ==========================================================================
   // Reset synchronizer
   // ==========================================================================
@@ -59,15 +87,15 @@ module tb_delay;
 
   // Assertion is immediate, release takes exactly two rising edges
   initial begin
-    errors[4]  = 0;
-    done[4]    = 1'b0;
-    reset_in_n = 1'b0;
+    errors[SYNC] = 0;
+    done[SYNC]   = 1'b0;
+    reset_in_n   = 1'b0;
     repeat (2) @(negedge clk);
 
     for (int unsigned trial = 0; trial < 50; trial++) begin
       if (reset_out_n !== 1'b0) begin
         $display("ERROR: chf_reset_sync output high in reset");
-        errors[4]++;
+        errors[SYNC]++;
       end
 
       // Release at a random point of the cycle, never on the rising edge
@@ -77,13 +105,13 @@ module tb_delay;
       #1;
       if (reset_out_n !== 1'b0) begin
         $display("ERROR: chf_reset_sync released after one edge");
-        errors[4]++;
+        errors[SYNC]++;
       end
       @(posedge clk);
       #1;
       if (reset_out_n !== 1'b1) begin
         $display("ERROR: chf_reset_sync not released after two edges");
-        errors[4]++;
+        errors[SYNC]++;
       end
 
       // Assert between edges
@@ -93,11 +121,11 @@ module tb_delay;
       #1;
       if (reset_out_n !== 1'b0) begin
         $display("ERROR: chf_reset_sync did not follow the reset at once");
-        errors[4]++;
+        errors[SYNC]++;
       end
       @(negedge clk);
     end
-    done[4] = 1'b1;
+    done[SYNC] = 1'b1;
   end
 
   // Verdict

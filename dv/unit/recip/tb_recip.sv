@@ -4,10 +4,10 @@
 
 module tb_recip;
 
-  localparam int unsigned RECIP_LATENCY = 17;
-  localparam int unsigned RECIP_NUMERATOR_LATENCY = 8;
+  localparam int unsigned RECIP_LATENCY = 16;
+  localparam int unsigned RECIP_NUMERATOR_LATENCY = 7;
   localparam int unsigned NUMERATOR_LEAD = RECIP_LATENCY - RECIP_NUMERATOR_LATENCY;
-  localparam int unsigned SQRT_LATENCY = 26;
+  localparam int unsigned SQRT_LATENCY = 22;
 
   // Exhaustive ranges of the small instances
   localparam int unsigned SMALL_NUM_W = 12;
@@ -345,6 +345,7 @@ module tb_recip;
   longint unsigned checked[5];
   longint unsigned corrections[3];
   longint unsigned root_decrements;
+  longint unsigned root_increments;
 
   task automatic compare(int unsigned index, string name, longint unsigned actual,
                          ref longint unsigned expected[$]);
@@ -371,12 +372,14 @@ module tb_recip;
       if (small_root_valid_out) compare(4, "sqrt small", 64'(small_root_result), small_root_expect);
 
       // Correction coverage in the full instance, from its last stage
-      if (u_recip_full.valid_q[15] && !u_recip_full.check_2_q.saturate) begin
-        if (!u_recip_full.excess_2[33]) corrections[2]++;
-        else if (!u_recip_full.excess_1[33]) corrections[1]++;
+      if (u_recip_full.u_quotient.valid_q[5] && !u_recip_full.u_quotient.check_1_q.saturate) begin
+        if (!u_recip_full.u_quotient.excess_2[33]) corrections[2]++;
+        else if (!u_recip_full.u_quotient.excess_1[33]) corrections[1]++;
         else corrections[0]++;
       end
-      if (u_sqrt_full.valid_q[24] && u_sqrt_full.excess[33]) root_decrements++;
+      if (u_sqrt_full.valid_q[20] && u_sqrt_full.excess[33]) root_decrements++;
+      if (u_sqrt_full.valid_q[20] && !u_sqrt_full.excess[33] && !u_sqrt_full.excess_next[33])
+        root_increments++;
     end
   end
 
@@ -399,8 +402,8 @@ module tb_recip;
 
     $display("checked: recip full %0d, saturating %0d, small %0d, sqrt full %0d, small %0d",
              checked[0], checked[1], checked[2], checked[3], checked[4]);
-    $display("corrections: +0 %0d, +1 %0d, +2 %0d; root decrements %0d", corrections[0],
-             corrections[1], corrections[2], root_decrements);
+    $display("corrections: +0 %0d, +1 %0d, +2 %0d; root decrements %0d, increments %0d",
+             corrections[0], corrections[1], corrections[2], root_decrements, root_increments);
 
     if (full_expect.size() + sat_expect.size() + small_expect.size() + root_expect.size() +
         small_root_expect.size() != 0) begin
@@ -411,7 +414,8 @@ module tb_recip;
       errors++;
       $display("ERROR exhaustive ranges incomplete");
     end
-    if (corrections[1] == 0 || corrections[2] == 0 || root_decrements == 0) begin
+    if (corrections[1] == 0 || corrections[2] == 0 || root_decrements == 0 ||
+        root_increments == 0) begin
       errors++;
       $display("ERROR a correction path was never taken");
     end
