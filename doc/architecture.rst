@@ -153,6 +153,55 @@ when ``first_step`` is set) and 0 for the others. A group with its error flag
 set finishes as MEM_ERROR with the completed step count and exit t =
 ``side.t``.
 
+3.7 Cone pipeline
+-----------------
+
+``chf_cone`` answers a fold record after 46 cycles. Beside the aperture, DP
+and the step count, the cone RAM keeps the reciprocal of 2 DP in the form
+that ``chf_recip_seed`` gives (a 1.34 mantissa, the position of the leading
+one and a zero flag). It is formed from D in the last stages of the step that
+stores D, so a later step of the ray needs only the quotient half of the
+divider to find y. The square root and T − Y both start from y, and the
+reciprocal of T − Y is formed while the square root runs, so the aperture
+quotient waits only for K·H. The square root takes X / H0 from the reciprocal
+of its table estimate H0 without the remainder step of the divider, which can
+leave the Heron result one low, and picks the root among three candidates.
+
+The following table gives the stages, counted from the cycle of
+``fold_valid_i``.
+
+===== ======================================================================
+Stage Operation
+===== ======================================================================
+0     Cone RAM read, and E·T, S·D and D·D started
+2     RAM data, shadow test, T', and the case Y = 0 (first step or D >= 2 DP)
+3     D·D and the stored reciprocal enter the y quotient
+10    Y
+11    D − Y, D + Y and T − Y registered
+14    (D − Y)(D + Y) enters the square root
+29    T − Y enters its reciprocal
+36    H, and 2 D enters its reciprocal
+38    K·H·2^8 enters the aperture quotient
+45    Aperture quotient, outcome and visibility
+46    Write-back, finish record and cone RAM write
+===== ======================================================================
+
+A first step reads a cone RAM entry that may never have been written, so a
+step with Y = 0 does not enter the y quotient. The side band from stage 11 to
+stage 36 (25 cycles of 164 bits) is a ``chf_delay`` with ``ON_RAM`` set, on a
+``chf_ram_1r1w`` whose read pointer trails the write pointer, because as flops
+it would exceed the 4,096-bit limit on inferred memories.
+
+3.8 Step loop latency
+---------------------
+
+The step loop latency is the number of cycles from the pick of a ray slot in
+``chf_rayq`` to that slot's write-back from ``chf_cone``, for a step of one
+pass that finds the pass FIFO empty. It was measured in simulation at 100
+cycles in the full build and 93 in the stripped build, which has no blend
+stage in ``chf_fold``. Of these, 46 are in ``chf_cone``. A second pass or a
+wait in the pass FIFO adds to it.
+
 4 Ray slots
 ===========
 

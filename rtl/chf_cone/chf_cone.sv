@@ -26,21 +26,23 @@ module chf_cone
   localparam int unsigned READ_LATENCY = RAM_READ_LATENCY;
   localparam int unsigned SHORT_PRODUCT_LATENCY = 2;
   localparam int unsigned WIDE_PRODUCT_LATENCY = 3;
-  localparam int unsigned RECIP_LATENCY = 16;
-  localparam int unsigned RECIP_NUMERATOR_LATENCY = 7;
+  localparam int unsigned SEED_LATENCY = 9;
+  localparam int unsigned QUOTIENT_LATENCY = 7;
+  localparam int unsigned RECIP_LATENCY = SEED_LATENCY + QUOTIENT_LATENCY;
   localparam int unsigned SQRT_LATENCY = 22;
 
   // Stages counted from fold_valid_i
   localparam int unsigned FRONT_STAGE = READ_LATENCY;
   localparam int unsigned EARLY_STAGE = FRONT_STAGE + 2;
-  localparam int unsigned Y_STAGE = FRONT_STAGE + RECIP_LATENCY;
-  localparam int unsigned Y_NUMERATOR_STAGE = Y_STAGE - RECIP_NUMERATOR_LATENCY;
+  localparam int unsigned Y_NUMERATOR_STAGE = FRONT_STAGE + 1;
+  localparam int unsigned Y_STAGE = Y_NUMERATOR_STAGE + QUOTIENT_LATENCY;
   localparam int unsigned SPLIT_STAGE = Y_STAGE + 1;
   localparam int unsigned X_STAGE = SPLIT_STAGE + WIDE_PRODUCT_LATENCY;
   localparam int unsigned H_STAGE = X_STAGE + SQRT_LATENCY;
   localparam int unsigned KH_STAGE = H_STAGE + SHORT_PRODUCT_LATENCY;
-  localparam int unsigned QUOTIENT_STAGE = KH_STAGE + RECIP_NUMERATOR_LATENCY;
+  localparam int unsigned QUOTIENT_STAGE = KH_STAGE + QUOTIENT_LATENCY;
   localparam int unsigned GAP_STAGE = QUOTIENT_STAGE - RECIP_LATENCY;
+  localparam int unsigned SEED_STAGE = QUOTIENT_STAGE - SEED_LATENCY;
   localparam int unsigned CONE_LATENCY = QUOTIENT_STAGE + 1;
 
   localparam int unsigned SLOT_ADDR_W = $clog2(CFG.rays);
@@ -50,7 +52,8 @@ module chf_cone
     $error("chf_cone: products at stage %0d, RAM data at %0d", SHORT_PRODUCT_LATENCY, FRONT_STAGE);
   end
 
-  if (Y_NUMERATOR_STAGE < WIDE_PRODUCT_LATENCY) begin : g_square_check
+  // d * d meets the stored reciprocal one register after the RAM
+  if (Y_NUMERATOR_STAGE != WIDE_PRODUCT_LATENCY) begin : g_square_check
     $error(
         "chf_cone: d * d ready at stage %0d, needed at %0d", WIDE_PRODUCT_LATENCY, Y_NUMERATOR_STAGE
     );
@@ -60,15 +63,29 @@ module chf_cone
     $error("chf_cone: t - y ready at stage %0d, needed at %0d", SPLIT_STAGE, GAP_STAGE);
   end
 
+  if (SEED_STAGE < H_STAGE) begin : g_seed_check
+    $error("chf_cone: d taken at stage %0d, needed at %0d", H_STAGE, SEED_STAGE);
+  end
+
   // ==========================================================================
   // Types
   // ==========================================================================
 
+  // Reciprocal of a divisor, as chf_recip_seed gives it
+  typedef struct packed {
+    logic [34:0] recip;
+    logic [4:0]  shift;
+    logic        zero;
+  } inverse_t;
+
   // The cone RAM keeps DP without its sign, because a step that continues
-  // has D >= floor(E * T / 2^16) >= 0.
+  // has D >= floor(E * T / 2^16) >= 0. It also keeps the reciprocal of 2 DP,
+  // formed while the step that wrote DP was in the pipeline, so the next
+  // step starts its y quotient as soon as d * d is ready.
   typedef struct packed {
     aperture_t         aperture;
     logic [30:0]       previous;
+    inverse_t          inverse;
     logic [STEP_W-1:0] steps;
   } cone_entry_t;
 
@@ -151,10 +168,10 @@ module chf_cone
   );
 
   // Cone RAM, read at entry and written at exit
-  logic                          write_q;
-  logic        [SLOT_ADDR_W-1:0] write_slot_q;
-  cone_entry_t                   write_entry_q;
-  logic        [           63:0] stored_bits;
+  logic                                  write_q;
+  logic        [        SLOT_ADDR_W-1:0] write_slot_q;
+  cone_entry_t                           write_entry_q;
+  logic        [$bits(cone_entry_t)-1:0] stored_bits;
 
   chf_ram_1r1w #(
       .DEPTH(CFG.rays),
@@ -241,6 +258,8 @@ module chf_cone
     logic [STEP_W-1:0] steps;
     aperture_t         aperture;
     logic              simple;
+    logic [30:0]       previous;
+    inverse_t          inverse;
   } front_t;
 
   front_t front_q;
@@ -262,7 +281,9 @@ module chf_cone
         steps_next: (STEP_W + 1)'(front_steps) + 1'b1,
         steps: front_steps,
         aperture: front_aperture,
-        simple: front_simple
+        simple: front_simple,
+        previous: stored.previous,
+        inverse: stored.inverse
     };
   end
 
@@ -312,36 +333,26 @@ module chf_cone
   // y
   // ==========================================================================
 
-  // Y = floor(D * D / (2 DP)), used only when D < 2 DP
-  logic [61:0] square_late;
-  logic        square_valid;
+  // Y = floor(D * D / (2 DP)), used only when D < 2 DP. A first step reads
+  // a RAM entry that may never have been written, so only a record that
+  // uses y enters the quotient.
   logic [30:0] y_quotient;
   logic        y_valid;
 
-  chf_delay #(
-      .T      (logic [61:0]),
-      .LATENCY(Y_NUMERATOR_STAGE - WIDE_PRODUCT_LATENCY)
-  ) u_square_delay (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(square_ready),
-      .data_i (square_product),
-      .valid_o(square_valid),
-      .data_o (square_late)
-  );
-
-  chf_recip #(
-      .NUM_W            (62),
-      .DEN_W            (32),
-      .QUO_W            (31),
-      .LATENCY          (RECIP_LATENCY),
-      .NUMERATOR_LATENCY(RECIP_NUMERATOR_LATENCY)
-  ) u_y_recip (
+  chf_recip_quotient #(
+      .NUM_W  (62),
+      .DEN_W  (32),
+      .QUO_W  (31),
+      .LATENCY(QUOTIENT_LATENCY)
+  ) u_y_quotient (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (front_valid),
-      .divisor_i  ({stored.previous, 1'b0}),
-      .numerator_i(square_late),
+      .valid_i    (front_valid_q && !front_q.simple),
+      .numerator_i(square_product),
+      .divisor_i  ({front_q.previous, 1'b0}),
+      .recip_i    (front_q.inverse.recip),
+      .shift_i    (front_q.inverse.shift),
+      .zero_i     (front_q.inverse.zero),
       .valid_o    (y_valid),
       .quotient_o (y_quotient)
   );
@@ -431,9 +442,11 @@ module chf_cone
   late_t root_side;
   logic  root_side_valid;
 
+  // The longest side-band delay sits on a RAM to keep flop arrays small
   chf_delay #(
       .T      (late_t),
-      .LATENCY(H_STAGE - SPLIT_STAGE)
+      .LATENCY(H_STAGE - SPLIT_STAGE),
+      .ON_RAM (1'b1)
   ) u_root_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -486,7 +499,7 @@ module chf_cone
       .DEN_W            (32),
       .QUO_W            (17),
       .LATENCY          (RECIP_LATENCY),
-      .NUMERATOR_LATENCY(RECIP_NUMERATOR_LATENCY)
+      .NUMERATOR_LATENCY(QUOTIENT_LATENCY)
   ) u_aperture_recip (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -510,6 +523,42 @@ module chf_cone
       .data_i (root_side),
       .valid_o(last_valid),
       .data_o (last)
+  );
+
+  // ==========================================================================
+  // Reciprocal for the next step
+  // ==========================================================================
+
+  // 1 / (2 D), stored with D for the y quotient of the ray's next step
+  logic     [30:0] seed_distance;
+  logic            seed_distance_valid;
+  inverse_t        next_inverse;
+  logic            next_inverse_valid;
+
+  chf_delay #(
+      .T      (logic [30:0]),
+      .LATENCY(SEED_STAGE - H_STAGE)
+  ) u_seed_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(root_side_valid),
+      .data_i (root_side.distance),
+      .valid_o(seed_distance_valid),
+      .data_o (seed_distance)
+  );
+
+  chf_recip_seed #(
+      .DEN_W  (32),
+      .LATENCY(SEED_LATENCY)
+  ) u_next_seed (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (seed_distance_valid),
+      .divisor_i({seed_distance, 1'b0}),
+      .valid_o  (next_inverse_valid),
+      .recip_o  (next_inverse.recip),
+      .shift_o  (next_inverse.shift),
+      .zero_o   (next_inverse.zero)
   );
 
   // ==========================================================================
@@ -608,7 +657,12 @@ module chf_cone
         visibility: result_visibility
     };
     write_slot_q <= last.slot[SLOT_ADDR_W-1:0];
-    write_entry_q <= '{aperture: aperture, previous: last.distance, steps: steps_after};
+    write_entry_q <= '{
+        aperture: aperture,
+        previous: last.distance,
+        inverse: next_inverse,
+        steps: steps_after
+    };
     t_entry_q <= last.t;
     aperture_entry_q <= last.aperture;
   end
@@ -683,12 +737,12 @@ module chf_cone
   else $error("chf_cone: front products out of step");
 
   a_y_numerator_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      front_valid |-> ##(RECIP_LATENCY - RECIP_NUMERATOR_LATENCY) square_valid)
-  else $error("chf_cone: d * d misses the divider");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) square_ready == front_valid_q)
+  else $error("chf_cone: d * d misses the stored reciprocal");
 
   a_y_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) y_valid == middle_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      y_valid == (middle_valid && !middle.simple))
   else $error("chf_cone: y out of step");
 
   a_root_aligned :
@@ -696,9 +750,12 @@ module chf_cone
   else $error("chf_cone: h out of step");
 
   a_lift_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gap_valid |-> ##(RECIP_LATENCY - RECIP_NUMERATOR_LATENCY) lift_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gap_valid |-> ##SEED_LATENCY lift_valid)
   else $error("chf_cone: k * h misses the divider");
+
+  a_seed_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_inverse_valid == last_valid)
+  else $error("chf_cone: next reciprocal out of step");
 
   a_ratio_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ratio_valid == last_valid)
