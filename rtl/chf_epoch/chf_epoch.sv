@@ -155,37 +155,25 @@ module chf_epoch
   // Retirement
   // ==========================================================================
 
-  logic        [SLOTS-1:0] retire_ready;
-  logic        [SLOTS-1:0] retire_pick;
-  logic                    retire_any;
-  epoch_t                  retire_index;
-  slot_index_t             retire_slot;
-  seq_t                    retire_age;
+  logic [SLOTS-1:0] retire_ready;
+  logic [SLOTS-1:0] retire_next;
+  logic [SLOTS-1:0] retire_pick;
+  logic             retire_any;
+  seq_t             retire_expected;
+
+  // Epochs retire in sequence order, so only the successor of the last
+  // retired epoch may go. Sequence numbers are contiguous, which makes this
+  // one compare per slot instead of an age comparison between slots.
+  assign retire_expected = retire_seq_q + seq_t'(1);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_retire_ready
-    assign retire_ready[s] = live_q[s] && superseded_q[s] && !tokens_busy_q[s] &&
+    assign retire_next[s] = live_q[s] && seq_q[s] == retire_expected;
+    assign retire_ready[s] = retire_next[s] && superseded_q[s] && !tokens_busy_q[s] &&
         unfetched_q[s] == '0 && refcount_q[s] == '0 && count_up[s] == '0;
   end
 
-  // Oldest first when two are ready in one cycle
-  always_comb begin
-    retire_any   = 1'b0;
-    retire_index = '0;
-    retire_age   = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (retire_ready[s] && (!retire_any || seq_t'(current_q - seq_q[s]) > retire_age)) begin
-        retire_any   = 1'b1;
-        retire_index = epoch_t'(s);
-        retire_age   = current_q - seq_q[s];
-      end
-    end
-  end
-
-  assign retire_slot = slot_of(retire_index);
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_retire_pick
-    assign retire_pick[s] = retire_any && retire_index == epoch_t'(s);
-  end
+  assign retire_any  = |retire_ready;
+  assign retire_pick = retire_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,7 +181,7 @@ module chf_epoch
       retire_seq_q   <= '0;
     end else begin
       retire_valid_q <= retire_any;
-      if (retire_any) retire_seq_q <= seq_q[retire_slot];
+      if (retire_any) retire_seq_q <= retire_expected;
     end
   end
 
@@ -426,6 +414,16 @@ module chf_epoch
         live_q[s] || (!superseded_q[s] && !tokens_busy_q[s]))
     else $error("chf_epoch: free slot %0d is superseded or has tokens in flight", s);
 
+    for (genvar other = 0; other < SLOTS; other++) begin : g_order
+      if (other != s) begin : g_other
+        a_retire_oldest :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !(retire_pick[s] && live_q[other] &&
+              seq_t'(current_q - seq_q[other]) > seq_t'(current_q - seq_q[s])))
+        else $error("chf_epoch: slot %0d retired while older slot %0d is live", s, other);
+      end
+    end
+
     for (genvar other = s + 1; other < SLOTS; other++) begin : g_unique
       a_unique_seq :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -433,6 +431,16 @@ module chf_epoch
       else $error("chf_epoch: slots %0d and %0d share a sequence number", s, other);
     end
   end
+
+  a_retire_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(retire_pick))
+  else $error("chf_epoch: two slots retired in one cycle");
+
+  a_retire_in_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_valid_o |-> retire_seq_o == $past(
+      retire_seq_o
+  ) + seq_t'(1))
+  else $error("chf_epoch: epoch %0d retired out of sequence", retire_seq_o);
 
   // At most one slot carries the newest epoch and is not superseded
   a_one_current :

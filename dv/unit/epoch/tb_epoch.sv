@@ -163,6 +163,14 @@ module tb_epoch;
     return 1'b0;
   endfunction
 
+  // Epochs retire in sequence order
+  function automatic bit older_live(int seq);
+    for (int other = 0; other < 256; other++) begin
+      if (epoch_model[other].live && age(other) > age(seq)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int slot_count_up(int slot);
     return int'(ray_admit && ray_admit_epoch == epoch_t'(slot)) +
         int'(job_ref && job_ref_epoch == epoch_t'(slot));
@@ -276,7 +284,7 @@ module tb_epoch;
         eligible_previous[seq] = epoch_model[seq].live && epoch_model[seq].superseded &&
             !epoch_model[seq].tokens && epoch_model[seq].refs == 0 &&
             fetched_total >= epoch_model[seq].need_fetched &&
-            slot_count_up(epoch_model[seq].slot) == 0;
+            slot_count_up(epoch_model[seq].slot) == 0 && !older_live(seq);
         if (eligible_previous[seq]) begin
           eligible_count++;
           epoch_model[seq].eligible_cycles++;
@@ -561,6 +569,43 @@ module tb_epoch;
     end
   endtask
 
+  // Epoch A keeps a ray in flight, epoch B gets no job, and epoch C is
+  // committed. B meets every other condition but must wait for A.
+  task automatic retire_in_sequence();
+    int epoch_a;
+    int epoch_b;
+    int retired_before;
+    commit_and_wait();
+    epoch_a = current;
+    start_cycle();
+    post_job(epoch_a);
+    start_cycle();
+    fetch_job(1);
+    start_cycle();
+    admit_step();
+    start_cycle();
+    admit_step();
+    commit_and_wait();
+    epoch_b = current;
+    commit_and_wait();
+    retired_before = retired_order.size();
+    repeat (20) start_cycle();
+    if (!epoch_model[epoch_a].live) fail("epoch with a ray in flight retired");
+    if (!epoch_model[epoch_b].live || retired_order.size() != retired_before) begin
+      fail($sformatf("epoch %0d retired while older epoch %0d was live", epoch_b, epoch_a));
+    end
+    if (int'(retire_seq) == epoch_b) fail("EPOCH_RETIRED names an epoch ahead of a live one");
+    start_cycle();
+    free_ray(ray_epochs.size() - 1);
+    repeat (6) start_cycle();
+    if (epoch_model[epoch_a].live || epoch_model[epoch_b].live) fail("epochs did not retire");
+    if (retired_order.size() != retired_before + 2 || retired_order[$-1] != epoch_a ||
+        retired_order[$] != epoch_b) begin
+      fail("epochs did not retire in sequence order");
+    end
+    if (int'(retire_seq) != epoch_b) fail("EPOCH_RETIRED does not name the younger epoch");
+  endtask
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_ptr <= '0;
@@ -621,6 +666,7 @@ module tb_epoch;
 
     bind_while_retiring();
     if (SLOTS >= 3) two_retire_together();
+    if (SLOTS >= 3) retire_in_sequence();
     for (int cycle = 0; cycle < CYCLES; cycle++) random_cycle();
     start_cycle();
 
