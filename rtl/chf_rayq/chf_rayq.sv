@@ -72,78 +72,106 @@ module chf_rayq
   // Jobs
   // ==========================================================================
 
-  logic   [JOB_PTR_W-1:0]       alloc_ptr;
-  logic   [JOB_PTR_W-1:0]       prefetch_ptr;
-  logic   [ CFG.jobs-1:0]       prefetch_usable;
-  logic   [ CFG.jobs-1:0]       prefetch_skip;
-  addr_t  [ CFG.jobs-1:0]       ray_base;
-  addr_t  [ CFG.jobs-1:0]       list_base;
-  logic   [ CFG.jobs-1:0][31:0] ray_count;
-  logic                         buffer_empty;
-  job_t                         buffer_head_job;
-  job_t                         admit_job;
-  logic                         admit_open;
-  logic                         admit_discard;
-  epoch_t                       admit_epoch;
-  logic   [         31:0]       admit_index;
-  logic                         admit_take;
-  logic                         admit_busy;
-  logic   [ CFG.jobs-1:0]       job_aborted;
-  logic                         retired_error;
-  logic                         jobs_idle;
+  logic   [ JOB_PTR_W-1:0]       alloc_ptr;
+  logic   [  CFG.jobs-1:0]       alloc_clear;
+  logic   [  CFG.jobs-1:0]       lead_want;
+  logic   [  CFG.jobs-1:0]       lead_ready;
+  logic   [  CFG.jobs-1:0]       lead_busy;
+  logic   [  CFG.jobs-1:0]       lead_ray_error;
+  logic   [  CFG.jobs-1:0]       lead_list_error;
+  logic                          admit_first;
+  logic                          admit_first_general;
+  logic                          first_valid;
+  job_t                          first_job;
+  epoch_t                        first_epoch;
+  logic                          first_take;
+  job_t                          first_take_job;
+  logic   [MAX_EPOCHS-1:0]       epoch_live;
+  logic   [ JOB_PTR_W-1:0]       prefetch_ptr;
+  logic   [  CFG.jobs-1:0]       prefetch_usable;
+  logic   [  CFG.jobs-1:0]       prefetch_skip;
+  addr_t  [  CFG.jobs-1:0]       ray_base;
+  addr_t  [  CFG.jobs-1:0]       list_base;
+  logic   [  CFG.jobs-1:0][31:0] ray_count;
+  logic                          buffer_empty;
+  job_t                          buffer_head_job;
+  job_t                          admit_job;
+  logic                          admit_open;
+  logic                          admit_discard;
+  epoch_t                        admit_epoch;
+  logic   [          31:0]       admit_index;
+  logic                          admit_take;
+  logic                          admit_busy;
+  logic   [  CFG.jobs-1:0]       job_aborted;
+  logic                          retired_error;
+  logic                          jobs_idle;
 
   chf_rayq_jobs #(
       .CFG      (CFG),
       .JOB_PTR_W(JOB_PTR_W)
   ) u_jobs (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .enable_i            (enable_i),
-      .ring_base_i         (ring_base_i),
-      .ring_log2_i         (ring_log2_i),
-      .ring_tail_i         (ring_tail_i),
-      .abort_valid_i       (abort_valid_i),
-      .abort_index_i       (abort_index_i),
-      .fetch_ptr_o         (fetch_ptr_o),
-      .job_fetched_o       (job_fetched_o),
-      .desc_req_valid_o    (rd_req_valid_o[RD_DESC]),
-      .desc_req_ready_i    (rd_req_ready_i[RD_DESC]),
-      .desc_req_o          (rd_req_o[RD_DESC]),
-      .desc_beat_valid_i   (rd_beat_valid_i[RD_DESC]),
-      .desc_beat_i         (rd_beat_i[RD_DESC]),
-      .lookup_seq_o        (lookup_seq_o),
-      .lookup_state_i      (lookup_state_i),
-      .lookup_slot_i       (lookup_slot_i),
-      .job_ref_o           (job_ref_o),
-      .job_ref_epoch_o     (job_ref_epoch_o),
-      .job_unref_o         (job_unref_o),
-      .job_unref_epoch_o   (job_unref_epoch_o),
-      .job_start_valid_o   (job_start_valid_o),
-      .job_start_o         (job_start_o),
-      .job_admitted_valid_o(job_admitted_valid_o),
-      .job_admitted_o      (job_admitted_o),
-      .job_abort_valid_o   (job_abort_valid_o),
-      .job_abort_o         (job_abort_o),
-      .job_complete_i      (job_complete_i),
-      .alloc_ptr_o         (alloc_ptr),
-      .prefetch_ptr_i      (prefetch_ptr),
-      .prefetch_usable_o   (prefetch_usable),
-      .prefetch_skip_o     (prefetch_skip),
-      .ray_base_o          (ray_base),
-      .list_base_o         (list_base),
-      .ray_count_o         (ray_count),
-      .buffer_empty_i      (buffer_empty),
-      .buffer_head_job_i   (buffer_head_job),
-      .admit_job_o         (admit_job),
-      .admit_open_o        (admit_open),
-      .admit_discard_o     (admit_discard),
-      .admit_epoch_o       (admit_epoch),
-      .admit_index_o       (admit_index),
-      .admit_take_i        (admit_take),
-      .admit_busy_i        (admit_busy),
-      .job_aborted_o       (job_aborted),
-      .retired_error_o     (retired_error),
-      .idle_o              (jobs_idle)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .enable_i             (enable_i),
+      .ring_base_i          (ring_base_i),
+      .ring_log2_i          (ring_log2_i),
+      .ring_tail_i          (ring_tail_i),
+      .abort_valid_i        (abort_valid_i),
+      .abort_index_i        (abort_index_i),
+      .fetch_ptr_o          (fetch_ptr_o),
+      .job_fetched_o        (job_fetched_o),
+      .desc_req_valid_o     (rd_req_valid_o[RD_DESC]),
+      .desc_req_ready_i     (rd_req_ready_i[RD_DESC]),
+      .desc_req_o           (rd_req_o[RD_DESC]),
+      .desc_beat_valid_i    (rd_beat_valid_i[RD_DESC]),
+      .desc_beat_i          (rd_beat_i[RD_DESC]),
+      .lookup_seq_o         (lookup_seq_o),
+      .lookup_state_i       (lookup_state_i),
+      .lookup_slot_i        (lookup_slot_i),
+      .job_ref_o            (job_ref_o),
+      .job_ref_epoch_o      (job_ref_epoch_o),
+      .job_unref_o          (job_unref_o),
+      .job_unref_epoch_o    (job_unref_epoch_o),
+      .job_start_valid_o    (job_start_valid_o),
+      .job_start_o          (job_start_o),
+      .job_admitted_valid_o (job_admitted_valid_o),
+      .job_admitted_o       (job_admitted_o),
+      .job_abort_valid_o    (job_abort_valid_o),
+      .job_abort_o          (job_abort_o),
+      .job_complete_i       (job_complete_i),
+      .epoch_live_i         (epoch_live),
+      .token_request_i      (token_request_i),
+      .token_epoch_i        (token_epoch_i),
+      .alloc_ptr_o          (alloc_ptr),
+      .alloc_clear_o        (alloc_clear),
+      .prefetch_ptr_i       (prefetch_ptr),
+      .prefetch_usable_o    (prefetch_usable),
+      .prefetch_skip_o      (prefetch_skip),
+      .lead_want_o          (lead_want),
+      .lead_ready_i         (lead_ready),
+      .lead_busy_i          (lead_busy),
+      .ray_base_o           (ray_base),
+      .list_base_o          (list_base),
+      .ray_count_o          (ray_count),
+      .buffer_empty_i       (buffer_empty),
+      .buffer_head_job_i    (buffer_head_job),
+      .admit_job_o          (admit_job),
+      .admit_open_o         (admit_open),
+      .admit_discard_o      (admit_discard),
+      .admit_epoch_o        (admit_epoch),
+      .admit_index_o        (admit_index),
+      .admit_first_o        (admit_first),
+      .admit_first_general_o(admit_first_general),
+      .first_valid_o        (first_valid),
+      .first_job_o          (first_job),
+      .first_epoch_o        (first_epoch),
+      .admit_take_i         (admit_take),
+      .first_take_i         (first_take),
+      .first_take_job_i     (first_take_job),
+      .admit_busy_i         (admit_busy),
+      .job_aborted_o        (job_aborted),
+      .retired_error_o      (retired_error),
+      .idle_o               (jobs_idle)
   );
 
   // ==========================================================================
@@ -157,6 +185,10 @@ module chf_rayq
   logic              buffer_read;
   logic [ RAY_W-1:0] ray_data;
   logic [LIST_W-1:0] list_data;
+  logic              lead_read;
+  job_t              lead_read_job;
+  logic [ RAY_W-1:0] lead_ray_data;
+  logic [LIST_W-1:0] lead_list_data;
   logic              prefetch_idle;
 
   chf_rayq_prefetch #(
@@ -168,7 +200,9 @@ module chf_rayq
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .alloc_ptr_i      (alloc_ptr),
+      .alloc_clear_i    (alloc_clear),
       .usable_i         (prefetch_usable),
+      .lead_want_i      (lead_want),
       .skip_i           (prefetch_skip),
       .ray_base_i       (ray_base),
       .list_base_i      (list_base),
@@ -193,6 +227,14 @@ module chf_rayq
       .read_i           (buffer_read),
       .ray_data_o       (ray_data),
       .list_data_o      (list_data),
+      .lead_ready_o     (lead_ready),
+      .lead_busy_o      (lead_busy),
+      .lead_ray_error_o (lead_ray_error),
+      .lead_list_error_o(lead_list_error),
+      .lead_read_i      (lead_read),
+      .lead_read_job_i  (lead_read_job),
+      .lead_ray_data_o  (lead_ray_data),
+      .lead_list_data_o (lead_list_data),
       .idle_o           (prefetch_idle)
   );
 
@@ -212,31 +254,45 @@ module chf_rayq
       .RAY_W (RAY_W),
       .LIST_W(LIST_W)
   ) u_admit (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .head_valid_i     (head_valid),
-      .head_job_i       (buffer_head_job),
-      .head_ray_error_i (head_ray_error),
-      .head_list_error_i(head_list_error),
-      .pop_o            (buffer_pop),
-      .read_o           (buffer_read),
-      .ray_data_i       (ray_data),
-      .list_data_i      (list_data),
-      .admit_job_i      (admit_job),
-      .admit_open_i     (admit_open),
-      .admit_discard_i  (admit_discard),
-      .admit_epoch_i    (admit_epoch),
-      .admit_index_i    (admit_index),
-      .admit_take_o     (admit_take),
-      .admit_busy_o     (admit_busy),
-      .params_i         (params_i),
-      .slot_free_valid_i(slot_free_valid_i),
-      .slot_free_i      (slot_free_i),
-      .slot_is_free_i   (slot_is_free),
-      .admit_valid_o    (admit_valid_o),
-      .admit_o          (admit_o),
-      .record_o         (slot_record),
-      .bad_list_o       (bad_list)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .head_valid_i         (head_valid),
+      .head_job_i           (buffer_head_job),
+      .head_ray_error_i     (head_ray_error),
+      .head_list_error_i    (head_list_error),
+      .pop_o                (buffer_pop),
+      .read_o               (buffer_read),
+      .ray_data_i           (ray_data),
+      .list_data_i          (list_data),
+      .admit_job_i          (admit_job),
+      .admit_open_i         (admit_open),
+      .admit_discard_i      (admit_discard),
+      .admit_epoch_i        (admit_epoch),
+      .admit_index_i        (admit_index),
+      .admit_first_i        (admit_first),
+      .admit_first_general_i(admit_first_general),
+      .first_valid_i        (first_valid),
+      .first_job_i          (first_job),
+      .first_epoch_i        (first_epoch),
+      .lead_ready_i         (lead_ready),
+      .lead_ray_error_i     (lead_ray_error),
+      .lead_list_error_i    (lead_list_error),
+      .lead_read_o          (lead_read),
+      .lead_read_job_o      (lead_read_job),
+      .lead_ray_data_i      (lead_ray_data),
+      .lead_list_data_i     (lead_list_data),
+      .admit_take_o         (admit_take),
+      .first_take_o         (first_take),
+      .first_take_job_o     (first_take_job),
+      .admit_busy_o         (admit_busy),
+      .params_i             (params_i),
+      .slot_free_valid_i    (slot_free_valid_i),
+      .slot_free_i          (slot_free_i),
+      .slot_is_free_i       (slot_is_free),
+      .admit_valid_o        (admit_valid_o),
+      .admit_o              (admit_o),
+      .record_o             (slot_record),
+      .bad_list_o           (bad_list)
   );
 
   assign ray_admit_o       = admit_valid_o;
@@ -246,7 +302,6 @@ module chf_rayq
   // Scheduler
   // ==========================================================================
 
-  logic [MAX_EPOCHS-1:0] epoch_live;
   logic stat_step;
   logic stat_replay;
   logic stat_token;

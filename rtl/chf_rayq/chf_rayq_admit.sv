@@ -24,7 +24,21 @@ module chf_rayq_admit
     input  logic                           admit_discard_i,
     input  epoch_t                         admit_epoch_i,
     input  logic          [          31:0] admit_index_i,
+    input  logic                           admit_first_i,
+    input  logic                           admit_first_general_i,
+    input  logic                           first_valid_i,
+    input  job_t                           first_job_i,
+    input  epoch_t                         first_epoch_i,
+    input  logic          [  CFG.jobs-1:0] lead_ready_i,
+    input  logic          [  CFG.jobs-1:0] lead_ray_error_i,
+    input  logic          [  CFG.jobs-1:0] lead_list_error_i,
+    output logic                           lead_read_o,
+    output job_t                           lead_read_job_o,
+    input  logic          [     RAY_W-1:0] lead_ray_data_i,
+    input  logic          [    LIST_W-1:0] lead_list_data_i,
     output logic                           admit_take_o,
+    output logic                           first_take_o,
+    output job_t                           first_take_job_o,
     output logic                           admit_busy_o,
     input  epoch_params_t [MAX_EPOCHS-1:0] params_i,
     input  logic                           slot_free_valid_i,
@@ -42,6 +56,9 @@ module chf_rayq_admit
 
   localparam int unsigned RAYS = CFG.rays;
   localparam int unsigned SLOT_BITS = $clog2(RAYS);
+  localparam int unsigned RESERVED = CFG.epoch_slots;
+  localparam int unsigned GENERAL = RAYS - RESERVED;
+  localparam int unsigned JOB_BITS = $clog2(CFG.jobs);
 
   // Stage latencies
   localparam int unsigned ADMIT_READ_LATENCY = RAM_READ_LATENCY;
@@ -54,12 +71,17 @@ module chf_rayq_admit
     job_t        job;
     epoch_t      epoch;
     logic [31:0] index;
+    logic        lead;
     logic        ray_error;
     logic        list_error;
   } admit_side_t;
 
   if (RAYS < 2 || RAYS > MAX_RAYS || (1 << SLOT_BITS) != RAYS) begin : g_rays_check
     $error("chf_rayq_admit: rays must be a power of two from 2 to %0d", MAX_RAYS);
+  end
+
+  if (RESERVED < 1 || GENERAL < RESERVED) begin : g_reserved_check
+    $error("chf_rayq_admit: too few ray slots for one reserved slot per epoch slot");
   end
 
   if (ADMIT_SIDE_LATENCY != ADMIT_READ_LATENCY) begin : g_latency_check
@@ -74,20 +96,28 @@ module chf_rayq_admit
   // Free list
   // ==========================================================================
 
-  // Slots are handed out in order after reset, then from the queue of freed slots
+  // General slots are handed out in order after reset, then from the queue of
+  // freed slots. The top RESERVED slots each belong to one epoch slot and
+  // never enter the queue.
   logic  [       SLOT_BITS:0] fresh_q;
   logic                       fresh;
   logic                       queue_valid;
   slot_t                      queue_slot;
+  logic                       queue_push;
   logic                       queue_pop;
   logic                       queue_ready;
   slot_t                      next_slot;
+  slot_t                      reserved_slot;
   logic                       slot_ready;
+  logic                       free_reserved;
   logic  [$clog2(RAYS+1)-1:0] queue_count;
 
-  assign fresh      = fresh_q != (SLOT_BITS + 1)'(RAYS);
-  assign slot_ready = fresh || queue_valid;
-  assign next_slot  = fresh ? slot_t'(fresh_q) : queue_slot;
+  assign fresh         = fresh_q != (SLOT_BITS + 1)'(GENERAL);
+  assign slot_ready    = fresh || queue_valid;
+  assign next_slot     = fresh ? slot_t'(fresh_q) : queue_slot;
+  assign reserved_slot = slot_t'(GENERAL) + slot_t'(first_epoch_i);
+  assign free_reserved = slot_free_i[SLOT_BITS-1:0] >= SLOT_BITS'(GENERAL);
+  assign queue_push    = slot_free_valid_i && !free_reserved;
 
   chf_fifo #(
       .T    (slot_t),
@@ -95,7 +125,7 @@ module chf_rayq_admit
   ) u_free_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (slot_free_valid_i),
+      .in_valid_i (queue_push),
       .in_ready_o (queue_ready),
       .in_data_i  (slot_free_i),
       .out_valid_o(queue_valid),
@@ -109,35 +139,59 @@ module chf_rayq_admit
   // ==========================================================================
 
   logic        match;
+  logic        reserve_take;
+  logic        general_first;
+  logic        main_take;
+  logic        general_take;
   logic        take;
   logic        drop;
+  job_t        take_job;
   admit_side_t side_in;
   logic        read_valid;
   admit_side_t read_side;
 
-  assign match     = head_valid_i && head_job_i == admit_job_i;
-  assign take      = match && admit_open_i && slot_ready;
-  assign drop      = match && admit_discard_i;
-  assign pop_o     = take || drop;
-  assign read_o    = take;
-  assign queue_pop = take && !fresh;
+  // A first ray into a reserved slot goes ahead of the general stream. Ray 0
+  // of every job comes from the lead buffer, the others from the head.
+  assign match = head_valid_i && head_job_i == admit_job_i;
+  assign reserve_take = first_valid_i;
+  assign general_first = admit_open_i && admit_first_i && admit_first_general_i &&
+      lead_ready_i[admit_job_i[JOB_BITS-1:0]] && slot_ready && !reserve_take;
+  assign main_take = match && admit_open_i && !admit_first_i && slot_ready && !reserve_take;
+  assign general_take = general_first || main_take;
+  assign take = reserve_take || general_take;
+  assign drop = match && admit_discard_i;
+  assign pop_o = main_take || drop;
+  assign read_o = main_take;
+  assign queue_pop = general_take && !fresh;
+  assign take_job = reserve_take ? first_job_i : admit_job_i;
+
+  assign lead_read_o = reserve_take || general_first;
+  assign lead_read_job_o = take_job;
+  assign first_take_o = reserve_take || general_first;
+  assign first_take_job_o = take_job;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= '0;
-    end else if (take && fresh) begin
+    end else if (general_take && fresh) begin
       fresh_q <= fresh_q + 1'b1;
     end
   end
 
   always_comb begin
-    side_in            = '0;
-    side_in.slot       = next_slot;
-    side_in.job        = admit_job_i;
-    side_in.epoch      = admit_epoch_i;
-    side_in.index      = admit_index_i;
-    side_in.ray_error  = head_ray_error_i;
-    side_in.list_error = head_list_error_i;
+    side_in       = '0;
+    side_in.slot  = reserve_take ? reserved_slot : next_slot;
+    side_in.job   = take_job;
+    side_in.epoch = reserve_take ? first_epoch_i : admit_epoch_i;
+    side_in.index = reserve_take || general_first ? '0 : admit_index_i;
+    side_in.lead  = reserve_take || general_first;
+    if (side_in.lead) begin
+      side_in.ray_error  = lead_ray_error_i[take_job[JOB_BITS-1:0]];
+      side_in.list_error = lead_list_error_i[take_job[JOB_BITS-1:0]];
+    end else begin
+      side_in.ray_error  = head_ray_error_i;
+      side_in.list_error = head_list_error_i;
+    end
   end
 
   chf_delay #(
@@ -166,8 +220,8 @@ module chf_rayq_admit
   ray_status_e       status;
   issue_t            record;
 
-  assign ray        = ray_record_t'({32'b0, ray_data_i});
-  assign list       = cand_list_t'({184'b0, list_data_i});
+  assign ray        = ray_record_t'({32'b0, read_side.lead ? lead_ray_data_i : ray_data_i});
+  assign list       = cand_list_t'({184'b0, read_side.lead ? lead_list_data_i : list_data_i});
   assign inst_count = params_i[read_side.epoch].scalars.inst_count;
   assign count_bad  = list.count > 8'(CANDS);
   assign empty      = ray.tmin >= ray.tmax;
@@ -245,7 +299,7 @@ module chf_rayq_admit
     end
   end
 
-  assign admit_take_o = take;
+  assign admit_take_o = main_take;
   assign admit_busy_o = take || in_pipe_q != '0;
 
   logic unused_admit;
@@ -263,17 +317,32 @@ module chf_rayq_admit
       listed_q <= '1;
     end else begin
       if (slot_free_valid_i) listed_q[slot_free_i[SLOT_BITS-1:0]] <= 1'b1;
-      if (take) listed_q[next_slot[SLOT_BITS-1:0]] <= 1'b0;
+      if (general_take) listed_q[next_slot[SLOT_BITS-1:0]] <= 1'b0;
+      if (reserve_take) listed_q[reserved_slot[SLOT_BITS-1:0]] <= 1'b0;
     end
   end
 
   a_free_list_holds_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(take && !(listed_q[next_slot[SLOT_BITS-1:0]] && slot_is_free_i[next_slot[SLOT_BITS-1:0]])));
+      !(general_take && !(listed_q[next_slot[SLOT_BITS-1:0]] &&
+        slot_is_free_i[next_slot[SLOT_BITS-1:0]])));
+
+  a_general_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      general_take |-> next_slot[SLOT_BITS-1:0] < SLOT_BITS'(GENERAL));
+
+  a_reserved_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserve_take |-> int'(first_epoch_i) < RESERVED && listed_q[reserved_slot[SLOT_BITS-1:0]] &&
+      slot_is_free_i[reserved_slot[SLOT_BITS-1:0]]);
 
   a_free_push_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(slot_free_valid_i && listed_q[slot_free_i[SLOT_BITS-1:0]]));
+
+  a_lead_ready_at_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lead_read_o |-> lead_ready_i[take_job[JOB_BITS-1:0]]);
 
 
   a_pipe_bound :
@@ -282,7 +351,7 @@ module chf_rayq_admit
   )'(ADMIT_LATENCY));
 
   a_take_or_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take && drop));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(main_take && drop));
 
   a_free_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot_free_valid_i |-> queue_ready);

@@ -8,54 +8,68 @@ module chf_rayq_jobs
     parameter chf_cfg_t    CFG       = CHF_CFG,
     parameter int unsigned JOB_PTR_W = $clog2(CFG.jobs) + 1
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                enable_i,
-    input  addr_t                               ring_base_i,
-    input  logic          [          4:0]       ring_log2_i,
-    input  logic          [         15:0]       ring_tail_i,
-    input  logic                                abort_valid_i,
-    input  logic          [         15:0]       abort_index_i,
-    output logic          [         15:0]       fetch_ptr_o,
-    output logic                                job_fetched_o,
-    output logic                                desc_req_valid_o,
-    input  logic                                desc_req_ready_i,
-    output mem_rd_req_t                         desc_req_o,
-    input  logic                                desc_beat_valid_i,
-    input  mem_rd_beat_t                        desc_beat_i,
-    output seq_t                                lookup_seq_o,
-    input  epoch_state_e                        lookup_state_i,
-    input  epoch_t                              lookup_slot_i,
-    output logic                                job_ref_o,
-    output epoch_t                              job_ref_epoch_o,
-    output logic                                job_unref_o,
-    output epoch_t                              job_unref_epoch_o,
-    output logic                                job_start_valid_o,
-    output job_start_t                          job_start_o,
-    output logic                                job_admitted_valid_o,
-    output job_admitted_t                       job_admitted_o,
-    output logic                                job_abort_valid_o,
-    output job_t                                job_abort_o,
-    input  logic                                job_complete_i,
-    output logic          [JOB_PTR_W-1:0]       alloc_ptr_o,
-    input  logic          [JOB_PTR_W-1:0]       prefetch_ptr_i,
-    output logic          [ CFG.jobs-1:0]       prefetch_usable_o,
-    output logic          [ CFG.jobs-1:0]       prefetch_skip_o,
-    output addr_t         [ CFG.jobs-1:0]       ray_base_o,
-    output addr_t         [ CFG.jobs-1:0]       list_base_o,
-    output logic          [ CFG.jobs-1:0][31:0] ray_count_o,
-    input  logic                                buffer_empty_i,
-    input  job_t                                buffer_head_job_i,
-    output job_t                                admit_job_o,
-    output logic                                admit_open_o,
-    output logic                                admit_discard_o,
-    output epoch_t                              admit_epoch_o,
-    output logic          [         31:0]       admit_index_o,
-    input  logic                                admit_take_i,
-    input  logic                                admit_busy_i,
-    output logic          [ CFG.jobs-1:0]       job_aborted_o,
-    output logic                                retired_error_o,
-    output logic                                idle_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 enable_i,
+    input  addr_t                                ring_base_i,
+    input  logic          [           4:0]       ring_log2_i,
+    input  logic          [          15:0]       ring_tail_i,
+    input  logic                                 abort_valid_i,
+    input  logic          [          15:0]       abort_index_i,
+    output logic          [          15:0]       fetch_ptr_o,
+    output logic                                 job_fetched_o,
+    output logic                                 desc_req_valid_o,
+    input  logic                                 desc_req_ready_i,
+    output mem_rd_req_t                          desc_req_o,
+    input  logic                                 desc_beat_valid_i,
+    input  mem_rd_beat_t                         desc_beat_i,
+    output seq_t                                 lookup_seq_o,
+    input  epoch_state_e                         lookup_state_i,
+    input  epoch_t                               lookup_slot_i,
+    output logic                                 job_ref_o,
+    output epoch_t                               job_ref_epoch_o,
+    output logic                                 job_unref_o,
+    output epoch_t                               job_unref_epoch_o,
+    output logic                                 job_start_valid_o,
+    output job_start_t                           job_start_o,
+    output logic                                 job_admitted_valid_o,
+    output job_admitted_t                        job_admitted_o,
+    output logic                                 job_abort_valid_o,
+    output job_t                                 job_abort_o,
+    input  logic                                 job_complete_i,
+    input  logic          [MAX_EPOCHS-1:0]       epoch_live_i,
+    input  logic                                 token_request_i,
+    input  epoch_t                               token_epoch_i,
+    output logic          [ JOB_PTR_W-1:0]       alloc_ptr_o,
+    output logic          [  CFG.jobs-1:0]       alloc_clear_o,
+    input  logic          [ JOB_PTR_W-1:0]       prefetch_ptr_i,
+    output logic          [  CFG.jobs-1:0]       prefetch_usable_o,
+    output logic          [  CFG.jobs-1:0]       prefetch_skip_o,
+    output logic          [  CFG.jobs-1:0]       lead_want_o,
+    input  logic          [  CFG.jobs-1:0]       lead_ready_i,
+    input  logic          [  CFG.jobs-1:0]       lead_busy_i,
+    output addr_t         [  CFG.jobs-1:0]       ray_base_o,
+    output addr_t         [  CFG.jobs-1:0]       list_base_o,
+    output logic          [  CFG.jobs-1:0][31:0] ray_count_o,
+    input  logic                                 buffer_empty_i,
+    input  job_t                                 buffer_head_job_i,
+    output job_t                                 admit_job_o,
+    output logic                                 admit_open_o,
+    output logic                                 admit_discard_o,
+    output epoch_t                               admit_epoch_o,
+    output logic          [          31:0]       admit_index_o,
+    output logic                                 admit_first_o,
+    output logic                                 admit_first_general_o,
+    output logic                                 first_valid_o,
+    output job_t                                 first_job_o,
+    output epoch_t                               first_epoch_o,
+    input  logic                                 admit_take_i,
+    input  logic                                 first_take_i,
+    input  job_t                                 first_take_job_i,
+    input  logic                                 admit_busy_i,
+    output logic          [  CFG.jobs-1:0]       job_aborted_o,
+    output logic                                 retired_error_o,
+    output logic                                 idle_o
 );
 
   // ==========================================================================
@@ -88,6 +102,7 @@ module chf_rayq_jobs
   logic        [  JOBS-1:0]       failed_q;
   logic        [  JOBS-1:0]       bound_q;
   logic        [  JOBS-1:0]       closed_q;
+  logic        [  JOBS-1:0]       first_taken_q;
   job_status_e                    fail_code_q    [JOBS];
   epoch_t                         epoch_q        [JOBS];
   logic        [      15:0]       ring_index_q   [JOBS];
@@ -298,16 +313,19 @@ module chf_rayq_jobs
   logic               admit_all;
   logic               close_fire;
   logic        [31:0] admit_count_q;
+  logic        [31:0] admitted;
   job_status_e        close_code;
 
+  // The count holds rays taken from the buffer, ray 0 is in first_taken_q
   assign admit_job = admit_ptr_q[JOB_BITS-1:0];
   assign admit_active = admit_ptr_q != bind_ptr_q;
   assign admit_aborting = aborted_q[admit_job] || abort_hit[admit_job];
-  assign admit_all = admit_count_q == ray_count_q[admit_job];
+  assign admitted = admit_count_q + 32'(first_taken_q[admit_job]);
+  assign admit_all = admitted == ray_count_q[admit_job];
 
-  // Close only when no buffer entry, request or pipeline stage holds the job
+  // Close only when no buffer entry, lead read, request or pipeline stage holds the job
   assign close_fire = admit_active && (failed_q[admit_job] || admit_aborting || admit_all) &&
-      !admit_busy_i && prefetch_ptr_i != admit_ptr_q &&
+      !admit_busy_i && prefetch_ptr_i != admit_ptr_q && !lead_busy_i[admit_job] &&
       (buffer_empty_i || buffer_head_job_i != job_t'(admit_job));
 
   always_comb begin
@@ -332,7 +350,63 @@ module chf_rayq_jobs
   assign admit_open_o    = admit_active && bound_q[admit_job] && !aborted_q[admit_job];
   assign admit_discard_o = admit_active && (failed_q[admit_job] || aborted_q[admit_job]);
   assign admit_epoch_o   = epoch_q[admit_job];
-  assign admit_index_o   = admit_count_q;
+  assign admit_index_o   = admit_count_q + 32'd1;
+  assign admit_first_o   = !first_taken_q[admit_job] && ray_count_q[admit_job] != '0;
+
+  // ==========================================================================
+  // First ray of each epoch
+  // ==========================================================================
+
+  // An epoch slot starts when a ray is admitted under it, and a commit into
+  // the slot clears it. The oldest bound job with ray 0 still to admit under
+  // an epoch that has not started owns that epoch's reserved ray slot.
+  logic       [MAX_EPOCHS-1:0] started_q;
+  logic       [      JOBS-1:0] in_window;
+  logic       [      JOBS-1:0] first_candidate;
+  logic                        first_found;
+  job_index_t                  first_job;
+  job_ptr_t                    bound_jobs;
+
+  assign bound_jobs = bind_ptr_q - admit_ptr_q;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      in_window[j] = job_ptr_t'(job_index_t'(j) - admit_job) < bound_jobs;
+      first_candidate[j] = in_window[j] && bound_q[j] && !aborted_q[j] && !abort_hit[j] &&
+          !first_taken_q[j] && ray_count_q[j] != '0 && !started_q[epoch_q[j]];
+    end
+  end
+
+  // Oldest candidate in ring order from the admission pointer
+  always_comb begin
+    first_found = 1'b0;
+    first_job   = '0;
+    for (int k = JOBS - 1; k >= 0; k--) begin
+      if (first_candidate[job_index_t'(admit_job+job_index_t'(k))]) begin
+        first_found = 1'b1;
+        first_job   = admit_job + job_index_t'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= '0;
+    end else begin
+      for (int e = 0; e < MAX_EPOCHS; e++) begin
+        if (token_request_i && token_epoch_i == epoch_t'(e)) started_q[e] <= 1'b0;
+        else if (!epoch_live_i[e]) started_q[e] <= 1'b0;
+        else if (first_take_i && epoch_q[first_take_job_i[JOB_BITS-1:0]] == epoch_t'(e)) begin
+          started_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign first_valid_o         = first_found && lead_ready_i[first_job];
+  assign first_job_o           = job_t'(first_job);
+  assign first_epoch_o         = epoch_q[first_job];
+  assign admit_first_general_o = started_q[epoch_q[admit_job]];
 
   // ==========================================================================
   // Job state flags
@@ -344,15 +418,16 @@ module chf_rayq_jobs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q       <= '0;
-      desc_done_q  <= '0;
-      desc_error_q <= '0;
-      fetched_q    <= '0;
-      aborted_q    <= '0;
-      failed_q     <= '0;
-      bound_q      <= '0;
-      closed_q     <= '0;
-      head_ptr_q   <= '0;
+      live_q        <= '0;
+      desc_done_q   <= '0;
+      desc_error_q  <= '0;
+      fetched_q     <= '0;
+      aborted_q     <= '0;
+      failed_q      <= '0;
+      bound_q       <= '0;
+      closed_q      <= '0;
+      first_taken_q <= '0;
+      head_ptr_q    <= '0;
       for (int j = 0; j < JOBS; j++) begin
         fail_code_q[j] <= JOB_OK;
         epoch_q[j]     <= '0;
@@ -364,15 +439,18 @@ module chf_rayq_jobs
       end
 
       if (alloc_fire) begin
-        live_q[alloc_job]       <= 1'b1;
-        desc_done_q[alloc_job]  <= 1'b0;
-        desc_error_q[alloc_job] <= 1'b0;
-        fetched_q[alloc_job]    <= 1'b0;
-        aborted_q[alloc_job]    <= alloc_aborted;
-        failed_q[alloc_job]     <= 1'b0;
-        bound_q[alloc_job]      <= 1'b0;
-        closed_q[alloc_job]     <= 1'b0;
+        live_q[alloc_job]        <= 1'b1;
+        desc_done_q[alloc_job]   <= 1'b0;
+        desc_error_q[alloc_job]  <= 1'b0;
+        fetched_q[alloc_job]     <= 1'b0;
+        aborted_q[alloc_job]     <= alloc_aborted;
+        failed_q[alloc_job]      <= 1'b0;
+        bound_q[alloc_job]       <= 1'b0;
+        closed_q[alloc_job]      <= 1'b0;
+        first_taken_q[alloc_job] <= 1'b0;
       end
+
+      if (first_take_i) first_taken_q[first_take_job_i[JOB_BITS-1:0]] <= 1'b1;
 
       if (desc_beat_valid_i) begin
         desc_done_q[desc_job]  <= 1'b1;
@@ -406,6 +484,8 @@ module chf_rayq_jobs
     for (int j = 0; j < JOBS; j++) begin
       prefetch_usable_o[j] = desc_done_q[j] && !desc_error_q[j] && !aborted_q[j] && !failed_q[j];
       prefetch_skip_o[j]   = desc_done_q[j] && !prefetch_usable_o[j];
+      lead_want_o[j]       = live_q[j] && prefetch_usable_o[j] && ray_count_q[j] != '0;
+      alloc_clear_o[j]     = alloc_fire && alloc_job == job_index_t'(j);
     end
   end
 
@@ -458,7 +538,7 @@ module chf_rayq_jobs
     job_start_o.status_addr <= {desc_line_q[bind_job], 5'(JOB_STATUS_OFFSET)};
     job_start_o.result_base <= result_base_q[bind_job];
     job_admitted_o.job      <= job_t'(admit_job);
-    job_admitted_o.admitted <= admit_count_q;
+    job_admitted_o.admitted <= admitted;
     job_admitted_o.code     <= close_code;
     job_abort_o             <= abort_done_index;
   end
@@ -513,7 +593,21 @@ module chf_rayq_jobs
 
   a_take_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit_take_i |-> admit_open_o && admit_count_q != ray_count_q[admit_job]);
+      admit_take_i |-> admit_open_o && first_taken_q[admit_job] && !admit_all);
+
+  a_first_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_take_i |-> !first_taken_q[first_take_job_i[JOB_BITS-1:0]] &&
+      bound_q[first_take_job_i[JOB_BITS-1:0]]);
+
+  a_first_take_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(first_take_i && admit_take_i));
+
+  a_no_first_and_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(first_take_i && close_fire));
+
+  a_lead_wanted_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lead_want_o & ~live_q) == '0);
 
   a_bound_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bind_fire |-> !bound_q[bind_job]);

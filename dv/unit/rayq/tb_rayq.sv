@@ -11,6 +11,9 @@ module tb_rayq;
 
   localparam chf_cfg_t CFG = CHF_CFG;
   localparam int RAYS = CFG.rays;
+  localparam int GENERAL = RAYS - int'(CFG.epoch_slots);
+  // COMMIT response at the commit pulse, token request one cycle later
+  localparam int FIRST_RAY_BOUND = 15;
   localparam int JOBS_POSTED = 60;
   localparam int RUN_LIMIT = 200000;
   localparam int RING_LOG2 = 4;
@@ -176,6 +179,7 @@ module tb_rayq;
     int         unfetched;
     int         refs;
     int         inst_count;
+    int         admits;
   } epoch_model_t;
 
   epoch_model_t       epochs            [MAX_EPOCHS];
@@ -240,7 +244,7 @@ module tb_rayq;
   int         ray_region;
 
   // Rays are built so that the admission checks have a known outcome
-  task automatic post_job(logic [7:0] seq);
+  task automatic post_job(logic [7:0] seq, int count = -1);
     job_model_t job;
     job_desc_t  desc;
     int         index;
@@ -257,7 +261,8 @@ module tb_rayq;
       default: job.count = $urandom_range(40, 1);
     endcase
     job.seq = seq;
-    job.desc_error = posted >= 2 && posted <= 4 ? 1'b0 : chance(4);
+    if (count >= 0) job.count = count;
+    job.desc_error = (posted >= 2 && posted <= 4) || count >= 0 ? 1'b0 : chance(4);
     job.aborted = 1'b0;
     job.started = 1'b0;
     job.bound = 1'b0;
@@ -413,6 +418,9 @@ module tb_rayq;
   int         parks;
   int         max_busy;
   int         busy_slots;
+  int         busy_general;
+  int         max_general;
+  int         first_rays;
 
   function automatic ray_status_e admission_status(ray_model_t ray, logic [31:0] ray_addr,
                                                    logic [31:0] list_addr, int inst_count);
@@ -485,6 +493,26 @@ module tb_rayq;
                "job %0d admitted ray %0d, expected %0d", post, admit.index, jobs[post].next_index));
         end
         if (admit.epoch != jobs[post].epoch) fail("admit epoch differs from the job's");
+
+        // The first ray under an epoch takes that epoch slot's reserved slot,
+        // every other ray a general slot in ring order
+        if (epochs[admit.epoch].admits == 0) begin
+          if (int'(admit.slot) != GENERAL + int'(admit.epoch)) begin
+            fail($sformatf("first ray of epoch slot %0d in slot %0d", admit.epoch, admit.slot));
+          end
+          first_rays++;
+        end else if (int'(admit.slot) >= GENERAL) begin
+          fail($sformatf("ray %0d of job %0d in reserved slot %0d", admit.index, post, admit.slot));
+        end else begin
+          for (int p = head_post; p < post; p++) begin
+            if (!jobs[p].closed) fail($sformatf("job %0d admitted ahead of job %0d", post, p));
+          end
+        end
+        epochs[admit.epoch].admits++;
+        if (int'(admit.slot) < GENERAL) begin
+          busy_general++;
+          if (busy_general > max_general) max_general = busy_general;
+        end
         if (!ray_admit || ray_admit_epoch != admit.epoch) fail("epoch admit pulse missing");
         ray_addr = jobs[post].ray_base + 32'(admit.index * 32);
         list_addr = jobs[post].list_base + 32'(admit.index * 32);
@@ -516,7 +544,14 @@ module tb_rayq;
         post = slot_job[job_admitted.job];
         if (jobs[post].closed) fail("job admitted twice");
         jobs[post].closed = 1'b1;
-        if (int'(job_admitted.admitted) != jobs[post].admitted) fail("job admitted count wrong");
+        if (int'(job_admitted.admitted) != jobs[post].admitted)
+          fail($sformatf(
+               "job %0d admitted count %0d, expected %0d of %0d",
+               post,
+               job_admitted.admitted,
+               jobs[post].admitted,
+               jobs[post].count
+               ));
         if (jobs[post].desc_error) begin
           if (job_admitted.code != JOB_DESC_ERROR)
             fail($sformatf("job %0d code %0d, expected DESC_ERROR", post, job_admitted.code));
@@ -807,7 +842,7 @@ module tb_rayq;
 
       // Slot frees, one a cycle
       slot_free_valid <= 1'b0;
-      for (int i = 0; i < frees.size(); i++) begin
+      for (int i = 0; i < frees.size() && !hold_frees; i++) begin
         if (frees[i].due <= cycle) begin
           int slot;
           slot = frees[i].slot;
@@ -819,6 +854,7 @@ module tb_rayq;
           epochs[slots[slot].epoch].refs--;
           finished_rays++;
           busy_slots--;
+          if (slot < GENERAL) busy_general--;
           break;
         end
       end
@@ -882,6 +918,7 @@ module tb_rayq;
     epochs[slot].superseded = 1'b0;
     epochs[slot].unfetched  = 0;
     epochs[slot].refs       = 0;
+    epochs[slot].admits     = 0;
     epochs[slot].inst_count = $urandom_range(16, 2);
     token_request <= 1'b1;
     token_epoch   <= epoch_t'(slot);
@@ -903,6 +940,7 @@ module tb_rayq;
         end
       end
       if (job_ref) epochs[job_ref_epoch].refs++;
+      if (token_request) request_cycle = cycle;
       if (job_unref) epochs[job_unref_epoch].refs--;
       if (token_done_valid && token_done.last) tokens_busy = 1'b0;
       for (int e = 0; e < int'(CFG.epoch_slots); e++) begin
@@ -913,7 +951,7 @@ module tb_rayq;
           retirements++;
         end
       end
-      if (!tokens_busy && (want_commit || (chance(
+      if (!tokens_busy && (want_commit || (!directed && chance(
               1
           ) && commits < 12 && completed < JOBS_POSTED))) begin
         commit_epoch();
@@ -921,6 +959,88 @@ module tb_rayq;
       end
     end
   end
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+
+  bit hold_frees;
+  bit directed;
+  int request_cycle;
+  int first_wait_commit;
+  int first_wait_bound;
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic post_now(logic [7:0] seq, int count);
+    post_job(seq, count);
+    ring_tail <= 16'(posted % RING_SIZE);
+  endtask
+
+  // Every general slot holds a ray of a long job that still has rays to
+  // admit. A job for the next epoch is fetched and waits, and the commit of
+  // that epoch must admit its ray 0 at once. Then an epoch is committed with
+  // no job, and a job posted for it must also start without a general slot.
+  task automatic commit_ahead();
+    int old_post;
+    int new_post;
+    int late_post;
+    int timeout;
+    directed   = 1'b1;
+    hold_frees = 1'b1;
+    old_post   = posted;
+    post_now(current_seq, GENERAL + 200);
+    for (timeout = 0; timeout < 20000 && busy_general < GENERAL; timeout++) @(posedge clk);
+    if (busy_general < GENERAL) fail("general slots did not fill");
+
+    new_post = posted;
+    post_now(current_seq + 8'd1, 6);
+    wait_cycles(200);
+    if (jobs[new_post].started) fail("job for a future epoch started before its commit");
+    want_commit = 1'b1;
+    @(posedge clk);
+    while (want_commit) @(posedge clk);
+    for (timeout = 0; timeout < 200 && jobs[new_post].admitted == 0; timeout++) @(posedge clk);
+    first_wait_commit = cycle - request_cycle;
+    if (jobs[new_post].admitted == 0) fail("first ray of the new epoch not admitted");
+    else if (first_wait_commit > FIRST_RAY_BOUND) begin
+      fail($sformatf(
+           "first ray of the new epoch admitted %0d cycles after the token request",
+           first_wait_commit
+           ));
+    end
+    if (jobs[old_post].closed) fail("old job finished admission before the commit case");
+    if (jobs[new_post].admitted != 1) fail("new job admitted more than its first ray");
+
+    // Let the tokens finish, then commit an epoch that no posted job names.
+    // That needs a third epoch slot, because the old epoch holds rays.
+    wait_cycles(40);
+    if (CFG.epoch_slots < 3) begin
+      hold_frees = 1'b0;
+      directed   = 1'b0;
+      return;
+    end
+    want_commit = 1'b1;
+    @(posedge clk);
+    while (want_commit) @(posedge clk);
+    wait_cycles(40);
+    late_post = posted;
+    post_now(current_seq, 4);
+    for (timeout = 0; timeout < 400 && !jobs[late_post].started; timeout++) @(posedge clk);
+    request_cycle = cycle;
+    if (busy_general != GENERAL) fail("a general slot was freed during the directed cases");
+    for (timeout = 0; timeout < 400 && jobs[late_post].admitted == 0; timeout++) @(posedge clk);
+    first_wait_bound = cycle - request_cycle;
+    // Frees are held, so only the reserved slot can take this ray
+    if (jobs[late_post].admitted == 0)
+      fail("first ray of a job bound to a fresh epoch not admitted");
+    if (jobs[old_post].closed) fail("old job finished admission before the bound case");
+
+    hold_frees = 1'b0;
+    directed   = 1'b0;
+  endtask
 
   // ==========================================================================
   // Sequence
@@ -937,17 +1057,22 @@ module tb_rayq;
     int stall;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors      = 0;
-    cycle       = 0;
-    post_abort  = -1;
-    quiet       = 0;
-    want_commit = 1'b0;
-    posted      = 0;
-    head_post   = 0;
-    start_post  = 0;
-    ray_region  = 0;
-    current_seq = 8'd0;
-    tokens_busy = 1'b0;
+    errors       = 0;
+    cycle        = 0;
+    post_abort   = -1;
+    quiet        = 0;
+    want_commit  = 1'b0;
+    posted       = 0;
+    head_post    = 0;
+    start_post   = 0;
+    ray_region   = 0;
+    current_seq  = 8'd0;
+    tokens_busy  = 1'b0;
+    hold_frees   = 1'b0;
+    directed     = 1'b0;
+    busy_general = 0;
+    max_general  = 0;
+    first_rays   = 0;
     for (int e = 0; e < MAX_EPOCHS; e++) begin
       epochs[e] = '{
           live: 1'b0,
@@ -955,7 +1080,8 @@ module tb_rayq;
           superseded: 1'b0,
           unfetched: 0,
           refs: 0,
-          inst_count: 0
+          inst_count: 0,
+          admits: 0
       };
     end
     for (int s = 0; s < RAYS; s++) begin
@@ -976,6 +1102,7 @@ module tb_rayq;
     want_commit = 1'b1;
     repeat (2) @(posedge clk);
     enable <= 1'b1;
+    commit_ahead();
 
     stall = 0;
     while ((completed < JOBS_POSTED || posted < JOBS_POSTED) && stall < RUN_LIMIT) begin
@@ -1063,7 +1190,7 @@ module tb_rayq;
     if (admitted_rays != finished_rays) fail("admitted and finished rays differ");
     if (bad_list_rays != 0) fail("bad-list error pulses do not match");
     if (retired_jobs != 0) fail("retired-epoch error pulses do not match");
-    if (max_busy < RAYS) fail($sformatf("slots never all busy (%0d)", max_busy));
+    if (max_general < GENERAL) fail($sformatf("general slots never all busy (%0d)", max_general));
 
     $display("job codes OK %0d ABORTED %0d DESC_ERROR %0d EPOCH_RETIRED %0d, late aborts %0d",
              codes[int'(JOB_OK)], codes[int'(JOB_ABORTED)], codes[int'(JOB_DESC_ERROR)],
@@ -1072,6 +1199,8 @@ module tb_rayq;
              admitted_rays, issues[PASS_STEP], issues[PASS_REPLAY], issues[PASS_FINISH], parks);
     $display("commits %0d, retirements %0d, aborts %0d, spurious wake-ups %0d", commits,
              retirements, post_aborts + flight_aborts + done_aborts, spurious_wakes);
+    $display("first rays %0d, first ray after a commit %0d cycles, after a bind %0d cycles",
+             first_rays, first_wait_commit, first_wait_bound);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
