@@ -46,9 +46,12 @@ module chf_rayq_sched
   localparam int unsigned CREDITS_PER_ISSUE = 2;
   localparam int unsigned TOKENS = INSTANCES;
 
-  // Stage latencies: state RAM read and record register
+  // Stage latencies: state RAM read and record register. The side band
+  // registers the picked slot first and reads its flags a cycle later.
   localparam int unsigned ISSUE_READ_LATENCY = RAM_READ_LATENCY;
-  localparam int unsigned ISSUE_SIDE_LATENCY = RAM_READ_LATENCY;
+  localparam int unsigned ISSUE_SLOT_LATENCY = 1;
+  localparam int unsigned ISSUE_FLAG_LATENCY = 1;
+  localparam int unsigned ISSUE_SIDE_LATENCY = ISSUE_SLOT_LATENCY + ISSUE_FLAG_LATENCY;
   localparam int unsigned ISSUE_RECORD_LATENCY = 1;
 
   typedef logic [SLOT_BITS-1:0] index_t;
@@ -77,6 +80,14 @@ module chf_rayq_sched
     logic              finish;
     logic [2:0]        finish_status;
   } static_t;
+
+  // Picked slot or token, before the slot flags are read
+  typedef struct packed {
+    logic   token;
+    inst_t  token_index;
+    epoch_t token_epoch;
+    index_t slot;
+  } issue_pick_t;
 
   // Travels beside the state RAM reads
   typedef struct packed {
@@ -281,6 +292,9 @@ module chf_rayq_sched
   // State RAM reads
   // ==========================================================================
 
+  issue_pick_t             pick_in;
+  issue_pick_t             pick_read;
+  logic                    pick_read_valid;
   issue_side_t             side_in;
   issue_side_t             read_side;
   logic                    read_valid;
@@ -290,23 +304,45 @@ module chf_rayq_sched
   logic        [CANDS-1:0] pending_read;
 
   always_comb begin
+    pick_in             = '0;
+    pick_in.token       = token_take;
+    pick_in.token_index = token_index_q;
+    pick_in.token_epoch = token_epoch_q;
+    pick_in.slot        = pick_slot;
+  end
+
+  chf_delay #(
+      .T      (issue_pick_t),
+      .LATENCY(ISSUE_SLOT_LATENCY)
+  ) u_pick_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(take),
+      .data_i (pick_in),
+      .valid_o(pick_read_valid),
+      .data_o (pick_read)
+  );
+
+  // The slot went in flight at the pick, so its flags cannot change before
+  // this read, and the 256-way selects stay off the pick path
+  always_comb begin
     side_in             = '0;
-    side_in.token       = token_take;
-    side_in.token_index = token_index_q;
-    side_in.epoch       = token_take ? token_epoch_q : slot_epoch_q[pick_slot];
-    side_in.slot        = pick_slot;
-    side_in.job         = slot_job_q[pick_slot];
-    side_in.first_step  = first_q[pick_slot];
-    side_in.mask_valid  = mask_valid_q[pick_slot];
+    side_in.token       = pick_read.token;
+    side_in.token_index = pick_read.token_index;
+    side_in.epoch       = pick_read.token ? pick_read.token_epoch : slot_epoch_q[pick_read.slot];
+    side_in.slot        = pick_read.slot;
+    side_in.job         = slot_job_q[pick_read.slot];
+    side_in.first_step  = first_q[pick_read.slot];
+    side_in.mask_valid  = mask_valid_q[pick_read.slot];
   end
 
   chf_delay #(
       .T      (issue_side_t),
-      .LATENCY(ISSUE_SIDE_LATENCY)
+      .LATENCY(ISSUE_FLAG_LATENCY)
   ) u_side_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(take),
+      .valid_i(pick_read_valid),
       .data_i (side_in),
       .valid_o(read_valid),
       .data_o (read_side)
@@ -460,6 +496,11 @@ module chf_rayq_sched
   a_issue_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take |-> ##(ISSUE_READ_LATENCY + ISSUE_RECORD_LATENCY) issue_valid_o);
+
+  a_flags_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_read_valid && !pick_read.token |-> state_q[pick_read.slot] == SLOT_FLIGHT &&
+      !writeback_hot[pick_read.slot] && !admit_hot[pick_read.slot]);
 
   a_issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
