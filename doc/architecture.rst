@@ -156,6 +156,14 @@ set finishes as MEM_ERROR with the completed step count and exit t =
 4 Ray slots
 ===========
 
+The top ``CFG.epoch_slots`` ray slots are reserved, one per epoch slot (slot
+``rays - epoch_slots + e`` for epoch slot e). A reserved slot takes only the
+first ray admitted under each epoch that occupies its epoch slot, so a new
+epoch never waits for a general slot to be freed. A freed reserved slot does
+not enter the free queue. It is free again before its epoch slot can be
+reused, because the epoch retires only after that ray's ``slot_free``. The
+other slots are general and are handed out from the free queue.
+
 A slot is free, ready, in flight, parked or done. The scheduler picks one
 ready slot per cycle, round-robin, in two stages. A record for a slot is
 issued only when the slot's epoch has finished its copy tokens. A ray of an
@@ -182,6 +190,31 @@ slots, allocated round-robin. It then reports, in this order:
 * ``job_admitted`` when the job admits no further ray, with the number
   admitted and the code OK, ABORTED, DESC_ERROR or EPOCH_RETIRED,
 * ``job_abort`` if an abort reaches the job after ``job_admitted``.
+
+Ray 0 of a job is never part of the burst walk. As soon as a descriptor
+has been read, and the job is neither failed nor aborted and has rays,
+``chf_rayq_prefetch`` reads ray 0's record and list with one-beat reads
+(tag bit 7 set, job slot in the low bits) into a lead buffer of one entry
+per job slot. The burst walk of the ray buffer starts at ray 1. A lead read
+goes ahead of the next burst, so it is not held up by a full ray buffer or
+by a job that waits for a future epoch. A job does not close while its lead
+reads are outstanding.
+
+Admission takes at most one ray per cycle from one of two sources, and the
+first has priority:
+
+* The first-ray path. Among the bound jobs that have not closed, the oldest
+  one that is not aborted, has rays and still holds ray 0, and whose epoch
+  slot has admitted no ray since it was taken, admits ray 0 from the lead
+  buffer into the reserved slot of its epoch slot, out of ring order.
+* The general path, in ring order. The job at the admission pointer admits
+  ray 0 from the lead buffer and then rays 1 onwards from the ray buffer
+  head, into general slots.
+
+With the descriptor and lead reads done before the COMMIT, the first ray of
+the new epoch is admitted five cycles after ``token_request_i``. Both paths
+share the two-cycle buffer read and the check stage, so the admission report
+and the record written to the slot are the same for either source.
 
 ``chf_result`` keeps the admission record and the result of each slot and a
 done queue as deep as the number of slots. It writes each result as one
@@ -223,7 +256,9 @@ every older live slot that is not yet superseded is marked superseded and
 records how many ring entries were posted but not yet fetched (RING_TAIL
 minus the fetch pointer, modulo the ring size). ``job_fetched`` pulses count
 that number down. A superseded slot retires when that number and its
-reference count are both zero.
+reference count are both zero and its epoch is the successor of the last
+retired one (``retire_seq_o`` + 1), which keeps retirement in sequence order
+with one compare per slot.
 
 7 Memory ports
 ==============
