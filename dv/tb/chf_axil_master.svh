@@ -13,6 +13,7 @@ class chf_axil_master;
   int                 ready_pct     = 100;
   int                 timeout       = 4000;
   longint             last_cycle;
+  longint             accept_cycle;
   longint             transactions;
 
   function new(virtual chf_axil_if vif, virtual chf_tb_if tb, bit [63:0] seed);
@@ -60,6 +61,7 @@ class chf_axil_master;
       #1;
       if (vif.req.aw_valid && vif.resp.aw_ready) aw_done = 1;
       if (vif.req.w_valid && vif.resp.w_ready) w_done = 1;
+      if (aw_done && w_done) accept_cycle = tb.cycle;
       count++;
       if (count > timeout) begin
         tb_error($sformatf("AXI-Lite write to %03h not accepted", address));

@@ -164,12 +164,14 @@ class chf_job_ring;
 endclass
 
 class chf_epoch_log;
-  chf_epoch    epochs[$];
+  chf_epoch    epochs         [$];
   int unsigned commits;
+  int unsigned retired_number;
 
   function void clear();
     epochs.delete();
-    commits = 0;
+    commits        = 0;
+    retired_number = 0;
   endfunction
 
   function bit [7:0] current_seq();
@@ -212,6 +214,8 @@ class chf_scoreboard extends chf_axi_observer;
   int                 max_open;
   bit                 check_status_order;
   int                 status_out_of_order;
+  int                 retire_reversals;
+  int                 late_results;
 
   function new(chf_ref_model model, chf_epoch_log epoch_log, chf_job_ring ring);
     this.model     = model;
@@ -231,6 +235,8 @@ class chf_scoreboard extends chf_axi_observer;
     max_open            = 0;
     check_status_order  = 0;
     status_out_of_order = 0;
+    retire_reversals    = 0;
+    late_results        = 0;
     foreach (status_hist[i]) status_hist[i] = 0;
     foreach (numeric_hist[i]) numeric_hist[i] = 0;
   endfunction
@@ -333,6 +339,7 @@ class chf_scoreboard extends chf_axi_observer;
     end
     job.results[index]  = value;
     job.result_w[index] = rec.w_cycle;
+    check_late_result(job, index, rec.w_cycle);
     if (rec.b_cycle > job.last_result_b) job.last_result_b = rec.b_cycle;
     if (rec.resp != chf_pkg::AXI_OKAY) begin
       job.write_error = 1;
@@ -362,6 +369,29 @@ class chf_scoreboard extends chf_axi_observer;
     tb_error(
         $sformatf(
         "%s: ray %0d got %s, model %s", job.name(), index, result_image(value), expected.image()));
+    explain_mismatch(job, index, value);
+  endfunction
+
+  // Epochs under which the unit's result would be right, to tell a wrong
+  // binding or a stale brick from a numeric fault
+  function void explain_mismatch(chf_job job, int index, bit [63:0] value);
+    string         fitting;
+    chf_ray_result now;
+    fitting = "";
+    foreach (epoch_log.epochs[e]) begin
+      chf_ray_result other;
+      if (epoch_log.epochs[e].number + 8 < epoch_log.commits) continue;
+      other = model.predict(epoch_log.epochs[e], job.ray_address(index), job.list_address(index));
+      if (other.value() == value) fitting = {fitting, $sformatf(" %0d", epoch_log.epochs[e].seq)};
+    end
+    now = model.predict(job.epoch, job.ray_address(index), job.list_address(index));
+    tb_info($sformatf(
+            "%s ray %0d: result fits the current memory under epochs:%s; memory now gives %s",
+            job.name(),
+            index,
+            (fitting == "") ? " none" : fitting,
+            now.image()
+            ));
   endfunction
 
   // An aborted ray stops at some step boundary of its own trajectory
@@ -512,7 +542,7 @@ class chf_scoreboard extends chf_axi_observer;
       tb_error($sformatf("RING_HEAD %0d with no job open, RING_TAIL is %0d", head, ring.tail));
   endfunction
 
-  // Every job bound to a retiring epoch must have every result accepted
+  // EPOCH_RETIRED = s retires s and every older epoch, so a report marks them all
   function void retired_observed(bit [7:0] seq, longint cycle);
     chf_epoch epoch;
     epoch = epoch_log.find(seq);
@@ -520,7 +550,25 @@ class chf_scoreboard extends chf_axi_observer;
       tb_error($sformatf("EPOCH_RETIRED names epoch %0d, which was never committed", seq));
       return;
     end
-    if (epoch.retired_seen) return;
+    if (epoch.number < epoch_log.retired_number) begin
+      tb_error($sformatf(
+               "EPOCH_RETIRED went back to epoch %0d after epoch %0d, out of sequence order",
+               seq,
+               epoch_log.retired_number
+               ));
+      retire_reversals++;
+      return;
+    end
+    foreach (epoch_log.epochs[e])
+    if (epoch_log.epochs[e].number <= epoch.number && !epoch_log.epochs[e].retired_seen)
+      retire_one(epoch_log.epochs[e], cycle, seq);
+    epoch_log.retired_number = epoch.number;
+  endfunction
+
+  // Every job bound to a retiring epoch must have every result accepted
+  function void retire_one(chf_epoch epoch, longint cycle, bit [7:0] reported);
+    bit [7:0] seq;
+    seq                 = epoch.seq;
     epoch.retired_seen  = 1;
     epoch.retired_cycle = cycle;
     if (epoch_log.commits <= epoch.number)
@@ -544,12 +592,41 @@ class chf_scoreboard extends chf_axi_observer;
       foreach (job.result_w[r]) if (job.result_w[r] < cycle) accepted++;
       if (accepted < int'(job.count))
         tb_error($sformatf(
-                 "epoch %0d retired with %s holding %0d of %0d results",
+                 "EPOCH_RETIRED %0d retires epoch %0d with %s holding %0d of %0d results",
+                 reported,
                  seq,
                  job.name(),
                  accepted,
                  job.count
                  ));
+    end
+  endfunction
+
+  // A result accepted after its epoch was read back as retired came too late
+  function void check_late_result(chf_job job, int index, longint w_cycle);
+    chf_epoch epoch;
+    epoch = (job.epoch != null) ? job.epoch : epoch_log.find(job.seq);
+    if (epoch == null || !epoch.retired_seen || w_cycle <= epoch.retired_cycle) return;
+    late_results++;
+    tb_error($sformatf(
+             "%s: result %0d accepted at %0d, after epoch %0d was read back as retired at %0d",
+             job.name(),
+             index,
+             w_cycle,
+             epoch.seq,
+             epoch.retired_cycle
+             ));
+  endfunction
+
+  // Predictions taken before software rewrites memory that a live epoch may reach
+  function void predict_open();
+    foreach (open_jobs[j]) begin
+      chf_job job;
+      job = open_jobs[j];
+      if (job.policy == POLICY_RETIRED || job.desc_error) continue;
+      if (job.epoch == null) job.epoch = epoch_log.find(job.seq);
+      if (job.epoch == null) continue;
+      for (int i = 0; i < int'(job.count); i++) void'(predict(job, i));
     end
   endfunction
 
