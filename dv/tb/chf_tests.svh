@@ -57,6 +57,7 @@ endclass
 `include "chf_tests_fault.svh"
 `include "chf_tests_perf.svh"
 `include "chf_tests_protocol.svh"
+`include "chf_tests_review.svh"
 
 // ============================================================================
 // Test selection
@@ -69,6 +70,7 @@ function automatic chf_test create_test(string name);
   if (test == null) test = create_fault_test(name);
   if (test == null) test = create_perf_test(name);
   if (test == null) test = create_protocol_test(name);
+  if (test == null) test = create_review_test(name);
   if (test == null && name == "scene") begin
     chf_scene_test scene;
     scene = new(name);
