@@ -15,7 +15,9 @@ SHIPPED_BUILDS := full stripped
 VLT_WAIVERS    := rtl/lint/verilator.vlt
 REGRESS        := python3 scripts/regress.py --jobs $(JOBS) --timeout $(TIMEOUT)
 
-.PHONY: ci lint test elab model perf top clean
+SOAK_TIMEOUT ?= 3600
+
+.PHONY: ci lint test elab model perf soak top clean
 
 # ============================================================================
 # CI
@@ -52,6 +54,9 @@ top:
 
 perf:
 	$(REGRESS) --perf --seed $(SEED) --build $(BUILD) --plusargs "$(PLUSARGS)"
+
+soak:
+	python3 scripts/regress.py --jobs $(JOBS) --timeout $(SOAK_TIMEOUT) --list soak.list
 
 # ============================================================================
 # Elaboration

@@ -203,6 +203,7 @@ def main():
     parser.add_argument("--unit", help="run one unit test directory")
     parser.add_argument("--top", help="run one top-level test")
     parser.add_argument("--perf", action="store_true", help="run dv/top/perf.list")
+    parser.add_argument("--list", help="run a list of dv/top on both builds")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--build", default="full")
     parser.add_argument("--plusargs", default="")
@@ -219,6 +220,8 @@ def main():
         plan = unit_plan(args.unit)
     elif args.perf:
         plan = top_plan([args.build], top_tests("perf.list"))
+    elif args.list:
+        plan = top_plan(TOP_BUILDS, top_tests(args.list))
     elif args.top:
         plan = top_plan([args.build], [(args.top, args.seed, extra, [], None)])
     else:

@@ -58,6 +58,7 @@ endclass
 `include "chf_tests_perf.svh"
 `include "chf_tests_protocol.svh"
 `include "chf_tests_review.svh"
+`include "chf_tests_stress.svh"
 
 // ============================================================================
 // Test selection
@@ -71,6 +72,7 @@ function automatic chf_test create_test(string name);
   if (test == null) test = create_perf_test(name);
   if (test == null) test = create_protocol_test(name);
   if (test == null) test = create_review_test(name);
+  if (test == null) test = create_stress_test(name);
   if (test == null && name == "scene") begin
     chf_scene_test scene;
     scene = new(name);
