@@ -96,8 +96,13 @@ Status word                    DONE set, bits 30:8 clear, and the code from the 
 Status order                   The status write is presented after the response of every result
                                write of its job
 Completion                     RING_HEAD passes jobs in ring order, each after its status response
-Retirement                     An epoch read back as retired has a later commit, and every job bound
-                               to it has every result accepted
+Retirement                     EPOCH_RETIRED = s retires s and every older epoch, and its value never
+                               goes back. Each such epoch has a later commit, every job bound to it
+                               has every result accepted, and no result of its jobs is accepted
+                               after the read that reported it
+Interrupt                      In ``stress``, a move of RING_HEAD or EPOCH_RETIRED since the last
+                               clear finds its IRQ_STATUS bit set, and irq_o is high while an enabled
+                               bit is set
 ERROR_STATUS                   Every bit caused by an observed event is set, no bit outside the
                                test's allowed faults is set, and IRQ_STATUS.ERROR follows it
 AXI4 master                    Stable payload while not ready, INCR, size 5, aligned, at most 16
@@ -143,8 +148,9 @@ Read hold            Reads of an address range accepted while the hold is set wa
 A test is selected with ``+test=<name>`` and seeded with ``+seed=<n>``. It
 ends by printing ``TEST PASSED``, or ``TEST FAILED`` followed by ``$fatal``.
 The list ``dv/top/tests.list`` holds the regression, one test per line as
-``<test> <seed> [plusargs]``, and ``dv/top/perf.list`` holds the long
-performance runs. The build and run commands are the following.
+``<test> <seed> [plusargs]``, ``dv/top/perf.list`` holds the long
+performance runs and ``dv/top/soak.list`` the long ``stress`` runs of
+``make soak``, on both builds. The build and run commands are the following.
 
 .. code-block:: sh
 
@@ -171,6 +177,10 @@ Plusarg                   Effect
 ``+model_dump=<path>``    Model results of test ``scene``, same format
 ``+model_only``           Test ``scene`` runs the model alone, without register traffic
 ``+stripped``             Model without smooth blending, with ``+model_only``
+``+stress_actions=<n>``   Driver actions of ``stress``, 300 by default
+``+stress_wait_jobs``     ``stress`` reuses a slot only after the jobs of its epochs have
+                          also completed, so that a retirement fault does not spread into
+                          the results
 ========================= =============================================================
 
 3 Tests
@@ -334,6 +344,72 @@ returns with a reservation, so the staggered aborts make the case likely but
 cannot confirm it. In C5 the boundary between the two kinds of probe lies
 inside the sweep, and the trial on it is the join in the freeing cycle.
 
+3.5 Plan review cases
+---------------------
+
+The following table lists the directed tests of the plan review cases.
+
+============ ==============================================================================
+Test         Stimulus and checks
+============ ==============================================================================
+retire_order Epochs 1 and 2 reach one brick set, epoch 1 has 200 rays with the last 120 ray
+             records held, epoch 2 has no job and epoch 3 drops the set. EPOCH_RETIRED must
+             not report epoch 2 while epoch 1 is live. The set is rewritten after the report
+             and named in epoch 4, and every epoch 1 ray must match its prediction taken
+             before the rewrite
+outside_grid A rod 20 long and 1 thick turned 45 degrees about z, with a world box of
+             15 x 15. Rays through the empty corners of the box, 6.5 to 8.5 from the rod,
+             must step outside the grid and must not end in SHADOW
+set_thrash   Forty rays on forty bricks whose atlas slots agree in their low nine bits
+             (slots 512 to 20,480), with a read latency of 200 to 400 cycles, then three
+             rays per brick. Every ray must finish within the watchdog. The test prints
+             the most fills of the forty outstanding at once, at most the ways of one set
+             if the slots share a set
+reserve_done Job A holds all 16 MSHRs and parks rays on eight more bricks, job B finishes
+             three rays on cached bricks and parks its last one. With every write response
+             held back 3,000 cycles, one fill returns and job A is aborted 0, 3 or 8 cycles
+             later (three rounds). The other fills return one at a time, and job B must
+             complete
+commit_full  Every general ray slot is busy with a 1,000-ray job that still admits, and the
+             next epoch's job has been fetched for 3,000 cycles. After the COMMIT,
+             COMMIT_WAIT less the cycles from the write's acceptance to its response must be
+             at most 16. The read of the waiting job's first ray record must precede the
+             COMMIT
+============ ==============================================================================
+
+3.6 Scene-change stress
+-----------------------
+
+Test ``stress`` acts as the driver software for a long run. Each of its
+actions, drawn at random, posts a job, commits a changed epoch, commits five
+epochs back to back (so that four slots are live and the fifth commit
+waits), aborts an open job or waits. An epoch changes some of the instance
+placements, the instance count, K, EPSILON, STEP_LIMIT, STEP_SCALE, the
+blend radius (builds with smooth blending) and the indirection table. Staging
+and COMMIT writes that answer SLVERR are retried.
+
+A changed indirection table is written to one of four table buffers that no
+live epoch reads, and gives some bricks new content on atlas slots taken
+from a pool of 48. A slot leaves the pool when its entry is remapped, and it
+returns, and may be rewritten, once EPOCH_RETIRED shows that every epoch
+whose table maps it has retired. A rewritten slot that was used before is
+named in the invalidate list of the epoch that maps it, and a reused table
+buffer in its line range. Reads of a free slot or table buffer are errors.
+Before any rewrite, the scoreboard predicts every ray of every open job
+whose epoch is committed, because a result can be acknowledged after its
+epoch has retired.
+
+Jobs name the newest epoch, the next one (posted ahead of its COMMIT), a
+superseded live one or a retired one. A job for an older epoch is posted
+only while no job waits for a commit, because a job bound to an old epoch
+behind a waiting one would stop retirement. The knobs drawn per seed are
+read latency between 20 and 400 cycles, reordering and interleaving across
+IDs, ready and valid rates on every channel, B delay, periodic write holds,
+three slow slots, permanent errors on one brick beat and one indirection
+line, occasional errors on ray records, lists and result writes, the ring
+size (8 to 32 entries) and, in some seeds, a reset in traffic followed by a
+fresh start on a new ring.
+
 4 Cover points
 ==============
 
@@ -364,6 +440,34 @@ Cover group         Bins                                    Reached by
                     inside, blend, outside grid, absent     inside_start, random
                     entry
 =================== ======================================= ===============================
+
+Test ``stress`` prints its own counters as ``COVER <name> <count>`` lines.
+The following table gives them and what the ports show of each.
+
+=================================== ==================================================================
+Counter                             Event
+=================================== ==================================================================
+invalidate_hits_fill                A read of an invalidated slot or line outstanding from the COMMIT
+                                    until STAGING_BUSY is seen clear, so the invalidation met it
+recycled_fill_at_invalidate         The same for a slot rewritten with a different brick
+commit_four_busy_abort              STATUS.COMMIT_PENDING read after a COMMIT while an aborted job is
+                                    open, or an ABORT while the commit waits
+commit_pending                      STATUS.COMMIT_PENDING read after a COMMIT
+pending_commit_taken_at_retirement  A waiting commit seen to take its slot, which it does in the
+                                    cycle of a retirement
+retirement_beside_commit            EPOCH_RETIRED changed between the reads just before and after
+                                    a COMMIT write
+mshr_full_during_tokens             At least as many brick and indirection fills outstanding as CONFIG
+                                    gives MSHRs, in a cycle between a COMMIT and STAGING_BUSY clear
+=================================== ==================================================================
+
+Two of these are proxies, because the ports do not show the event itself.
+A retirement in exactly the cycle of a COMMIT write is not visible, since
+EPOCH_RETIRED is only read back, so ``retirement_beside_commit`` bounds it to
+the few cycles between the two reads. The copy tokens are not visible
+either, so ``mshr_full_during_tokens`` uses the STAGING_BUSY window, which
+holds them, and fills at the ports, which count a poisoned fill whose MSHR
+may already be free (those met by an invalidate are left out).
 
 5 Measured targets
 ==================
@@ -436,8 +540,8 @@ requirements and the rows of the plan review to the tests that cover them.
 =========================================== ================================================
 Item                                        Tests
 =========================================== ================================================
-Invalidate hitting an in-flight fill        invalidate_inflight
-Commit with four slots busy during an abort abort_commit_pending
+Invalidate hitting an in-flight fill        invalidate_inflight, stress
+Commit with four slots busy during an abort abort_commit_pending, stress
 Ray starting inside geometry                inside_start, scene
 One- and seven-candidate lists split across split_replay
 passes with one sample replayed
@@ -459,6 +563,12 @@ R9 step rate                                perf
 R10 full-file waiters, commit throughput    mshr_full, commit_perf
 R11 four misses in one pass                 four_miss
 Cache model counterexamples C1 to C5        proto_c1 to proto_c5
+Retirement in sequence order                retire_order, stress
+Candidate outside a turned instance's grid  outside_grid
+Many bricks of one cache set                set_thrash
+Reservation across an abort with B held     reserve_done
+Commit with every ray slot busy             commit_full
+Slot recycling with fills in flight         invalidate_inflight, stress
 =========================================== ================================================
 
 8 Interpretations
@@ -484,6 +594,14 @@ reading below.
   step count does.
 * A ray's result counts as accepted by the memory at its W handshake for
   the retirement check.
+* The specification does not say how an atlas slot maps to a cache set.
+  ``set_thrash`` and the protocol tests assume that the set is taken from
+  the low bits of the slot, as 16 sets of CONFIG's eight ways in a 128-line
+  cache need. ``set_thrash`` uses slots that agree in their low nine bits,
+  so it holds for any such mapping.
+* The first admission under a new epoch is not visible at the ports.
+  ``commit_full`` measures it with COMMIT_WAIT in the full build only and
+  checks the read-ahead of the job's first ray record in both builds.
 * A job naming an epoch that a later commit superseded before the job was
   posted may bind or fail with EPOCH_RETIRED.
 * The master accepts B in every cycle and may hold R only for a bounded time.
@@ -499,10 +617,11 @@ reading below.
 9 Status
 ========
 
-Every test of ``tests.list`` and ``perf.list`` was run against the current
-top level of the full and the stripped build, and every one passes, as do
-further seeds of ``random``, ``backpressure``, ``reset_traffic``,
-``abort_running`` and ``commit_in_flight``. The top-level runs take one to
+Every test of ``tests.list`` and ``perf.list`` apart from those of sections
+3.5 and 3.6 was run against the current top level of the full and the
+stripped build, and every one passes, as do further seeds of ``random``,
+``backpressure``, ``reset_traffic``, ``abort_running`` and
+``commit_in_flight``. The top-level runs take one to
 two minutes on eight cores for both builds, after the compiles. The
 following table gives the measurements of ``perf.list`` in the full build,
 taken by ``make perf``.
@@ -525,3 +644,14 @@ The baked cases ``perf``, ``shapes_small``, ``shapes_blend`` and
 matches both in the full build. A coverage build of the regression reaches
 every cover group bin and every cover property except ``c_reads_full``, so
 no test has yet had 32 reads outstanding.
+
+The tests of sections 3.5 and 3.6 were run on both builds. ``outside_grid``,
+``set_thrash`` and ``reserve_done`` pass. ``retire_order``, ``commit_full``
+and every seed of ``stress`` fail on the current top level, which reports
+retirements out of sequence order and before the results are accepted,
+admits the first ray of a new epoch 451 cycles after the COMMIT response
+when every ray slot is busy, and does not read ahead the first ray record
+of a waiting job. ``stress`` also
+finds a job that names a retired epoch and is aborted before fetch
+completing as ABORTED instead of EPOCH_RETIRED. Each of these tests stays
+in the regression as a known failure.
