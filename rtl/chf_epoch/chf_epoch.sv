@@ -96,6 +96,7 @@ module chf_epoch
   logic                    any_free;
   epoch_t                  free_index;
   logic                    take;
+  logic                    window_full;
   seq_t                    next_seq;
   ring_count_t             posted;
   ring_count_t             snapshot;
@@ -112,12 +113,15 @@ module chf_epoch
     end
   end
 
-  assign take     = any_free && (pending_q || commit_i);
-  assign next_seq = current_q + seq_t'(1);
+  // Held while the newest epoch is 127 ahead of the oldest unretired one, so
+  // that unretired sequence numbers never alias
+  assign window_full = seq_t'(current_q - retire_seq_q) >= seq_t'(FUTURE_WINDOW);
+  assign take        = any_free && !window_full && (pending_q || commit_i);
+  assign next_seq    = current_q + seq_t'(1);
 
   // A fetch in the snapshot cycle is still counted in posted, so it is taken off here
-  assign posted   = (ring_tail_i - fetch_ptr_i) & ring_mask(ring_log2_i);
-  assign snapshot = (job_fetched_i && posted != '0) ? posted - ring_count_t'(1) : posted;
+  assign posted      = (ring_tail_i - fetch_ptr_i) & ring_mask(ring_log2_i);
+  assign snapshot    = (job_fetched_i && posted != '0) ? posted - ring_count_t'(1) : posted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,25 +159,24 @@ module chf_epoch
   // Retirement
   // ==========================================================================
 
-  logic [SLOTS-1:0] retire_ready;
-  logic [SLOTS-1:0] retire_next;
-  logic [SLOTS-1:0] retire_pick;
+  logic [SLOTS-1:0] release_pick;
+  logic [SLOTS-1:0] expected_live;
   logic             retire_any;
   seq_t             retire_expected;
 
-  // Epochs retire in sequence order, so only the successor of the last
-  // retired epoch may go. Sequence numbers are contiguous, which makes this
-  // one compare per slot instead of an age comparison between slots.
-  assign retire_expected = retire_seq_q + seq_t'(1);
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_retire_ready
-    assign retire_next[s] = live_q[s] && seq_q[s] == retire_expected;
-    assign retire_ready[s] = retire_next[s] && superseded_q[s] && !tokens_busy_q[s] &&
+  // A slot is released by its own epoch's conditions, so a live older epoch
+  // never holds a commit pending behind idle younger ones
+  for (genvar s = 0; s < SLOTS; s++) begin : g_release
+    assign release_pick[s] = live_q[s] && superseded_q[s] && !tokens_busy_q[s] &&
         unfetched_q[s] == '0 && refcount_q[s] == '0 && count_up[s] == '0;
+    assign expected_live[s] = live_q[s] && seq_q[s] == retire_expected;
   end
 
-  assign retire_any  = |retire_ready;
-  assign retire_pick = retire_ready;
+  // Retirements are reported in sequence order. Every committed epoch that
+  // holds no slot has been released, so the successor of the last retired
+  // epoch retires once no slot holds it.
+  assign retire_expected = retire_seq_q + seq_t'(1);
+  assign retire_any      = current_q != retire_seq_q && expected_live == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,7 +216,7 @@ module chf_epoch
           superseded_q[s]  <= 1'b0;
           tokens_busy_q[s] <= 1'b1;
           seq_q[s]         <= next_seq;
-        end else if (retire_pick[s]) begin
+        end else if (release_pick[s]) begin
           live_q[s]       <= 1'b0;
           superseded_q[s] <= 1'b0;
         end else if (supersede) begin
@@ -386,13 +389,13 @@ module chf_epoch
   // Per-slot invariants, one expression each so that a formal tool can take them
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_retire_count_zero :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(retire_pick[s] && refcount_q[s] != '0))
-    else $error("chf_epoch: slot %0d retired with %0d references", s, refcount_q[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(release_pick[s] && refcount_q[s] != '0))
+    else $error("chf_epoch: slot %0d released with %0d references", s, refcount_q[s]);
 
     a_retire_fetched :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(retire_pick[s] && (unfetched_q[s] != '0 || !superseded_q[s])))
-    else $error("chf_epoch: slot %0d retired before it was superseded and drained", s);
+        !(release_pick[s] && (unfetched_q[s] != '0 || !superseded_q[s])))
+    else $error("chf_epoch: slot %0d released before it was superseded and drained", s);
 
     a_count_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -414,15 +417,12 @@ module chf_epoch
         live_q[s] || (!superseded_q[s] && !tokens_busy_q[s]))
     else $error("chf_epoch: free slot %0d is superseded or has tokens in flight", s);
 
-    for (genvar other = 0; other < SLOTS; other++) begin : g_order
-      if (other != s) begin : g_other
-        a_retire_oldest :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-            !(retire_pick[s] && live_q[other] &&
-              seq_t'(current_q - seq_q[other]) > seq_t'(current_q - seq_q[s])))
-        else $error("chf_epoch: slot %0d retired while older slot %0d is live", s, other);
-      end
-    end
+    // A live epoch is always younger than the last one reported retired
+    a_live_unretired :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        live_q[s] |-> seq_q[s] != retire_seq_q &&
+        seq_t'(seq_q[s] - retire_seq_q) <= seq_t'(FUTURE_WINDOW))
+    else $error("chf_epoch: slot %0d holds epoch %0d, already retired", s, seq_q[s]);
 
     for (genvar other = s + 1; other < SLOTS; other++) begin : g_unique
       a_unique_seq :
@@ -432,9 +432,10 @@ module chf_epoch
     end
   end
 
-  a_retire_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(retire_pick))
-  else $error("chf_epoch: two slots retired in one cycle");
+  a_retire_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_t'(current_q - retire_seq_q) <= seq_t'(FUTURE_WINDOW))
+  else $error("chf_epoch: retired epoch %0d is ahead of epoch %0d", retire_seq_q, current_q);
 
   a_retire_in_sequence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_valid_o |-> retire_seq_o == $past(

@@ -250,6 +250,7 @@ module chf_rayq_jobs
   job_index_t  bind_job;
   logic        bind_pending;
   logic        bind_fail_now;
+  logic        bind_abort;
   logic        bind_live;
   logic        bind_retired;
   logic        bind_fire;
@@ -260,20 +261,24 @@ module chf_rayq_jobs
 
   assign bind_job = bind_ptr_q[JOB_BITS-1:0];
   assign bind_pending = bind_ptr_q != alloc_ptr_q && desc_done_q[bind_job];
-  assign bind_fail_now = bind_pending && (aborted_q[bind_job] || desc_error_q[bind_job]);
-  assign bind_live     = bind_pending && !bind_fail_now && lookup_valid_q &&
-      lookup_state_i == EPOCH_LIVE;
+  // An aborted job still looks up its epoch, because EPOCH_RETIRED outranks
+  // ABORTED in the job status
+  assign bind_fail_now = bind_pending && desc_error_q[bind_job];
   assign bind_retired  = bind_pending && !bind_fail_now && lookup_valid_q &&
       lookup_state_i == EPOCH_RETIRED;
-  assign bind_fire = bind_fail_now || bind_live || bind_retired;
+  assign bind_abort    = bind_pending && !bind_fail_now && lookup_valid_q &&
+      lookup_state_i != EPOCH_RETIRED && aborted_q[bind_job];
+  assign bind_live     = bind_pending && !bind_fail_now && lookup_valid_q &&
+      lookup_state_i == EPOCH_LIVE && !aborted_q[bind_job];
+  assign bind_fire = bind_fail_now || bind_abort || bind_live || bind_retired;
 
   // A job waiting for a future epoch counts as fetched at its first lookup
   assign fetch_count = bind_pending && !fetched_q[bind_job] && (bind_fail_now || lookup_valid_q);
 
   always_comb begin
     if (desc_error_q[bind_job]) bind_code = JOB_DESC_ERROR;
-    else if (aborted_q[bind_job]) bind_code = JOB_ABORTED;
-    else bind_code = JOB_EPOCH_RETIRED;
+    else if (bind_retired) bind_code = JOB_EPOCH_RETIRED;
+    else bind_code = JOB_ABORTED;
   end
 
   // The lookup runs one cycle behind the table, on a registered sequence

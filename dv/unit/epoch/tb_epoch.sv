@@ -12,6 +12,7 @@ module tb_epoch;
   localparam int unsigned RING_ENTRIES = 1 << RING_LOG2;
   localparam int unsigned MAX_ACTIVE_JOBS = CFG.jobs;
   localparam int unsigned RETIRE_BOUND = 2 * MAX_EPOCHS;
+  localparam int unsigned REPORT_BOUND = 3;
   localparam int unsigned TAKE_BOUND = 2;
 
   // ==========================================================================
@@ -138,6 +139,8 @@ module tb_epoch;
   int unsigned  commits_done;
   int unsigned  two_ready;
   int           retired_order      [         $];
+  int           reported;
+  int           report_wait;
 
   function automatic int age(int seq);
     return (current - seq) & 255;
@@ -163,14 +166,6 @@ module tb_epoch;
     return 1'b0;
   endfunction
 
-  // Epochs retire in sequence order
-  function automatic bit older_live(int seq);
-    for (int other = 0; other < 256; other++) begin
-      if (epoch_model[other].live && age(other) > age(seq)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   function automatic int slot_count_up(int slot);
     return int'(ray_admit && ray_admit_epoch == epoch_t'(slot)) +
         int'(job_ref && job_ref_epoch == epoch_t'(slot));
@@ -181,24 +176,39 @@ module tb_epoch;
     if (rst_n) begin
       int slot;
       epoch_state_e state;
-      int oldest_age;
       int eligible_count;
 
-      // Retirement reported in this cycle was decided in the previous one
+      // Retirements are reported in sequence order, and only once the
+      // epoch's slot has been released
       if (retire_valid) begin
-        oldest_age = -1;
-        for (int seq = 0; seq < 256; seq++) begin
-          if (eligible_previous[seq] && age(seq) > oldest_age) oldest_age = age(seq);
+        if (int'(retire_seq) != ((reported + 1) & 255)) begin
+          fail($sformatf("epoch %0d retired out of sequence after %0d", retire_seq, reported));
+        end else if (epoch_model[retire_seq].live) begin
+          fail($sformatf("epoch %0d retired while its slot is live", retire_seq));
         end
-        if (!eligible_previous[retire_seq]) begin
-          fail($sformatf("epoch %0d retired while not eligible", retire_seq));
-        end else if (age(int'(retire_seq)) != oldest_age) begin
-          fail($sformatf("epoch %0d retired ahead of an older eligible epoch", retire_seq));
-        end
-        epoch_model[retire_seq].live = 1'b0;
-        slot_used[epoch_model[retire_seq].slot] = 1'b0;
+        reported = int'(retire_seq);
         retirements++;
         retired_order.push_back(int'(retire_seq));
+      end
+
+      // A slot is released by its own epoch's conditions of the previous cycle
+      for (int seq = 0; seq < 256; seq++) begin
+        if (eligible_previous[seq]) begin
+          epoch_model[seq].live = 1'b0;
+          slot_used[epoch_model[seq].slot] = 1'b0;
+        end
+      end
+
+      // The successor of the last report is reported promptly once released
+      if (retire_valid) begin
+        report_wait = 0;
+      end else if (reported != current && !epoch_model[(reported+1)&255].live) begin
+        report_wait++;
+        if (report_wait > REPORT_BOUND) begin
+          fail($sformatf("epoch %0d released but not reported", (reported + 1) & 255));
+        end
+      end else begin
+        report_wait = 0;
       end
 
       // A commit takes its slot
@@ -278,13 +288,13 @@ module tb_epoch;
         free_cycles = 0;
       end
 
-      // Eligibility for a retirement reported next cycle
+      // Eligibility for a release in the next cycle
       eligible_count = 0;
       for (int seq = 0; seq < 256; seq++) begin
         eligible_previous[seq] = epoch_model[seq].live && epoch_model[seq].superseded &&
             !epoch_model[seq].tokens && epoch_model[seq].refs == 0 &&
             fetched_total >= epoch_model[seq].need_fetched &&
-            slot_count_up(epoch_model[seq].slot) == 0 && !older_live(seq);
+            slot_count_up(epoch_model[seq].slot) == 0;
         if (eligible_previous[seq]) begin
           eligible_count++;
           epoch_model[seq].eligible_cycles++;
@@ -591,7 +601,8 @@ module tb_epoch;
     retired_before = retired_order.size();
     repeat (20) start_cycle();
     if (!epoch_model[epoch_a].live) fail("epoch with a ray in flight retired");
-    if (!epoch_model[epoch_b].live || retired_order.size() != retired_before) begin
+    if (epoch_model[epoch_b].live) fail($sformatf("idle epoch %0d kept its slot", epoch_b));
+    if (retired_order.size() != retired_before) begin
       fail($sformatf("epoch %0d retired while older epoch %0d was live", epoch_b, epoch_a));
     end
     if (int'(retire_seq) == epoch_b) fail("EPOCH_RETIRED names an epoch ahead of a live one");
@@ -631,6 +642,8 @@ module tb_epoch;
     posted_total       = 0;
     posted_previous    = 0;
     retirements        = 0;
+    reported           = 0;
+    report_wait        = 0;
     pending_commits    = 0;
     commits_done       = 0;
     two_ready          = 0;
