@@ -55,6 +55,7 @@ module chf_top
   logic                                    retire_valid;
   seq_t                                    retire_seq;
   epoch_params_t [   MAX_EPOCHS-1:0]       params;
+  logic                                    lookup_valid;
   seq_t                                    lookup_seq;
   epoch_state_e                            lookup_state;
   epoch_t                                  lookup_slot;
@@ -197,6 +198,7 @@ module chf_top
       .ring_tail_i         (ring_tail),
       .fetch_ptr_i         (fetch_ptr),
       .job_fetched_i       (job_fetched),
+      .lookup_valid_i      (lookup_valid),
       .lookup_seq_i        (lookup_seq),
       .lookup_state_o      (lookup_state),
       .lookup_slot_o       (lookup_slot),
@@ -271,6 +273,7 @@ module chf_top
       .rd_beat_valid_i     (rd_beat_valid[RD_LIST:RD_DESC]),
       .rd_beat_ready_o     (rd_beat_ready[RD_LIST:RD_DESC]),
       .rd_beat_i           (rd_beat[RD_LIST:RD_DESC]),
+      .lookup_valid_o      (lookup_valid),
       .lookup_seq_o        (lookup_seq),
       .lookup_state_i      (lookup_state),
       .lookup_slot_i       (lookup_slot),

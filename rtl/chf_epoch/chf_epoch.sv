@@ -21,6 +21,7 @@ module chf_epoch
     input logic [15:0] ring_tail_i,
     input logic [15:0] fetch_ptr_i,
     input logic job_fetched_i,
+    input logic lookup_valid_i,
     input seq_t lookup_seq_i,
     output epoch_state_e lookup_state_o,
     output epoch_t lookup_slot_o,
@@ -156,6 +157,39 @@ module chf_epoch
   end
 
   // ==========================================================================
+  // Lookup
+  // ==========================================================================
+
+  logic   lookup_hit;
+  epoch_t lookup_index;
+  seq_t   lookup_distance;
+
+  always_comb begin
+    lookup_hit   = 1'b0;
+    lookup_index = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (live_q[s] && seq_q[s] == lookup_seq_i) begin
+        lookup_hit   = 1'b1;
+        lookup_index = epoch_t'(s);
+      end
+    end
+  end
+
+  assign lookup_distance = lookup_seq_i - current_q;
+
+  always_comb begin
+    if (lookup_hit) begin
+      lookup_state_o = EPOCH_LIVE;
+    end else if (lookup_distance != '0 && lookup_distance < seq_t'(FUTURE_WINDOW)) begin
+      lookup_state_o = EPOCH_FUTURE;
+    end else begin
+      lookup_state_o = EPOCH_RETIRED;
+    end
+  end
+
+  assign lookup_slot_o = lookup_index;
+
+  // ==========================================================================
   // Retirement
   // ==========================================================================
 
@@ -165,10 +199,13 @@ module chf_epoch
   seq_t             retire_expected;
 
   // A slot is released by its own epoch's conditions, so a live older epoch
-  // never holds a commit pending behind idle younger ones
+  // never holds a commit pending behind idle younger ones. A lookup that hits
+  // the slot holds it for one cycle, because its bind reaches job_ref_i in
+  // the next cycle.
   for (genvar s = 0; s < SLOTS; s++) begin : g_release
     assign release_pick[s] = live_q[s] && superseded_q[s] && !tokens_busy_q[s] &&
-        unfetched_q[s] == '0 && refcount_q[s] == '0 && count_up[s] == '0;
+        unfetched_q[s] == '0 && refcount_q[s] == '0 && count_up[s] == '0 &&
+        !(lookup_valid_i && lookup_hit && lookup_index == epoch_t'(s));
     assign expected_live[s] = live_q[s] && seq_q[s] == retire_expected;
   end
 
@@ -244,39 +281,6 @@ module chf_epoch
       end
     end
   end
-
-  // ==========================================================================
-  // Lookup
-  // ==========================================================================
-
-  logic   lookup_hit;
-  epoch_t lookup_index;
-  seq_t   lookup_distance;
-
-  always_comb begin
-    lookup_hit   = 1'b0;
-    lookup_index = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (live_q[s] && seq_q[s] == lookup_seq_i) begin
-        lookup_hit   = 1'b1;
-        lookup_index = epoch_t'(s);
-      end
-    end
-  end
-
-  assign lookup_distance = lookup_seq_i - current_q;
-
-  always_comb begin
-    if (lookup_hit) begin
-      lookup_state_o = EPOCH_LIVE;
-    end else if (lookup_distance != '0 && lookup_distance < seq_t'(FUTURE_WINDOW)) begin
-      lookup_state_o = EPOCH_FUTURE;
-    end else begin
-      lookup_state_o = EPOCH_RETIRED;
-    end
-  end
-
-  assign lookup_slot_o = lookup_index;
 
   // ==========================================================================
   // Outputs

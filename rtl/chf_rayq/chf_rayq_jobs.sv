@@ -23,6 +23,7 @@ module chf_rayq_jobs
     output mem_rd_req_t                          desc_req_o,
     input  logic                                 desc_beat_valid_i,
     input  mem_rd_beat_t                         desc_beat_i,
+    output logic                                 lookup_valid_o,
     output seq_t                                 lookup_seq_o,
     input  epoch_state_e                         lookup_state_i,
     input  epoch_t                               lookup_slot_i,
@@ -292,7 +293,8 @@ module chf_rayq_jobs
     end
   end
 
-  assign lookup_seq_o = lookup_seq_q;
+  assign lookup_valid_o = lookup_valid_q;
+  assign lookup_seq_o   = lookup_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

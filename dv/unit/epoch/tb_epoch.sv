@@ -33,6 +33,7 @@ module tb_epoch;
   logic          [          15:0] ring_tail;
   logic          [          15:0] fetch_ptr;
   logic                           job_fetched;
+  logic                           lookup_valid;
   seq_t                           lookup_seq;
   epoch_state_e                   lookup_state;
   epoch_t                         lookup_slot;
@@ -77,6 +78,7 @@ module tb_epoch;
       .ring_tail_i         (ring_tail),
       .fetch_ptr_i         (fetch_ptr),
       .job_fetched_i       (job_fetched),
+      .lookup_valid_i      (lookup_valid),
       .lookup_seq_i        (lookup_seq),
       .lookup_state_o      (lookup_state),
       .lookup_slot_o       (lookup_slot),
@@ -294,7 +296,7 @@ module tb_epoch;
         eligible_previous[seq] = epoch_model[seq].live && epoch_model[seq].superseded &&
             !epoch_model[seq].tokens && epoch_model[seq].refs == 0 &&
             fetched_total >= epoch_model[seq].need_fetched &&
-            slot_count_up(epoch_model[seq].slot) == 0;
+            slot_count_up(epoch_model[seq].slot) == 0 && !(lookup_valid && int'(lookup_seq) == seq);
         if (eligible_previous[seq]) begin
           eligible_count++;
           epoch_model[seq].eligible_cycles++;
@@ -393,6 +395,7 @@ module tb_epoch;
     xform_index   = inst_t'($urandom);
     cache_index   = inst_t'($urandom);
     lookup_seq    = 8'($urandom);
+    lookup_valid  = lookup_seq[0];
   endtask
 
   task automatic post_job(input int seq);
@@ -407,6 +410,7 @@ module tb_epoch;
     job.seq       = posted_seq.pop_front();
     job.rays_left = rays;
     job_fetched   = 1'b1;
+    lookup_valid  = 1'b1;
     lookup_seq    = 8'(job.seq);
     #1;
     if (lookup_state == EPOCH_LIVE) begin
@@ -425,7 +429,8 @@ module tb_epoch;
   task automatic bind_waiting();
     foreach (jobs[i]) begin
       if (jobs[i].state == JOB_WAITING) begin
-        lookup_seq = 8'(jobs[i].seq);
+        lookup_valid = 1'b1;
+        lookup_seq   = 8'(jobs[i].seq);
         #1;
         if (lookup_state == EPOCH_LIVE) begin
           jobs[i].state = JOB_ADMITTING;
@@ -665,6 +670,7 @@ module tb_epoch;
     job_ref_epoch   = '0;
     job_unref       = 1'b0;
     job_unref_epoch = '0;
+    lookup_valid    = 1'b0;
     lookup_seq      = '0;
     box_index       = '0;
     xform_index     = '0;

@@ -60,6 +60,7 @@ module tb_rayq;
   logic          [           2:0] rd_beat_valid;
   logic          [           2:0] rd_beat_ready;
   mem_rd_beat_t  [           2:0] rd_beat;
+  logic                           lookup_valid;
   seq_t                           lookup_seq;
   epoch_state_e                   lookup_state;
   epoch_t                         lookup_slot;
@@ -115,6 +116,7 @@ module tb_rayq;
       .rd_beat_valid_i     (rd_beat_valid),
       .rd_beat_ready_o     (rd_beat_ready),
       .rd_beat_i           (rd_beat),
+      .lookup_valid_o      (lookup_valid),
       .lookup_seq_o        (lookup_seq),
       .lookup_state_i      (lookup_state),
       .lookup_slot_i       (lookup_slot),
