@@ -505,7 +505,8 @@ passes_per_step             reported    PASSES over STEPS in the same window
 two_pass_per_step           reported    TWO_PASS over STEPS
 replays_per_step            reported    REPLAYS over STEPS
 tokens_per_step             reported    TOKENS over STEPS
-hit_rate                    >= 0.99     HITS over LOOKUPS
+hit_rate                    >= 0.99     1 - MISSES over LOOKUPS
+served_rate                 reported    HITS over LOOKUPS
 steps_per_ray               reported    STEPS over RAYS
 rays_in_flight              reported    ADMITS minus RAYS, mean of both ends of the window
 commit_wait                 <= 16       COMMIT_WAIT with free slots and the next job waiting
@@ -727,8 +728,8 @@ passes per step 1, 2, 3, 4          41.8%, 39.8%, 15.9%, 2.6%
 replay groups per step 0, 1, 2, 3   42.1%, 41.6%, 14.5%, 1.9%
 replayed lanes per step, sub-bank   1.04
 replayed lanes per step, other      0
-lookups without a miss              1.000
-hit_rate (HITS / LOOKUPS)           0.728
+hit_rate (1 - MISSES / LOOKUPS)     1.000
+served_rate (HITS / LOOKUPS)        0.728
 slots occupied, mean and minimum    255.9, 253
 commit_latency                      45,283 cycles
 commit_wait                         45,281

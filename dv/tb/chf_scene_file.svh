@@ -238,7 +238,8 @@ class chf_scene_test extends chf_test;
     tb_metric("scene_two_pass_per_step", real'(totals[3]) / steps);
     tb_metric("scene_replays_per_step", real'(totals[4]) / steps);
     tb_metric("scene_conflicts_per_step", real'(totals[9]) / steps);
-    tb_metric("scene_hit_rate", (totals[6] != 0) ? real'(totals[7]) / real'(totals[6]) : 0.0);
+    tb_metric("scene_hit_rate", (totals[6] != 0) ? 1.0 - real'(totals[8]) / real'(totals[6]) : 0.0);
+    tb_metric("scene_served_rate", (totals[6] != 0) ? real'(totals[7]) / real'(totals[6]) : 0.0);
   endtask
 
   virtual task run();

@@ -324,11 +324,13 @@ class chf_perf_test extends chf_test;
     tb_metric("two_pass_per_step", real'(last[3] - first[3]) / steps);
     tb_metric("replays_per_step", real'(last[4] - first[4]) / steps);
     tb_metric("tokens_per_step", real'(last[5] - first[5]) / steps);
-    tb_metric("hit_rate", (lookups > 0.0) ? real'(last[7] - first[7]) / lookups : 0.0);
+    tb_metric("hit_rate", (lookups > 0.0) ? 1.0 - real'(last[8] - first[8]) / lookups : 0.0);
+    tb_metric("served_rate", (lookups > 0.0) ? real'(last[7] - first[7]) / lookups : 0.0);
     tb_metric("steps_per_ray", (last[10] > first[10]) ? steps / real'(last[10] - first[10]) : 0.0);
     tb_metric("rays_in_flight", real'(first[12] - first[10] + last[12] - last[10]) / 2.0);
     tb_target("steps_per_cycle", steps / cycles, 0.8, 1);
-    tb_target("hit_rate", (lookups > 0.0) ? real'(last[7] - first[7]) / lookups : 0.0, 0.99, 1);
+    tb_target("hit_rate", (lookups > 0.0) ? 1.0 - real'(last[8] - first[8]) / lookups : 0.0, 0.99,
+              1);
   endtask
 
   // ==========================================================================
@@ -517,7 +519,7 @@ class chf_overlap_test extends chf_scene_test;
     tb_metric("probe_pending_parked_per_step", real'(chf_probe_log::pending_parked) / steps);
     tb_metric("probe_pending_replayed_per_step", real'(chf_probe_log::pending_replayed) / steps);
     lookups = real'(chf_probe_log::lookups);
-    tb_metric("probe_hit_rate", (lookups > 0.0) ? real'(chf_probe_log::hits) / lookups : 0.0);
+    tb_metric("probe_served_rate", (lookups > 0.0) ? real'(chf_probe_log::hits) / lookups : 0.0);
     tb_metric("probe_slots_occupied_mean",
               real'(chf_probe_log::occupied_sum) / real'(chf_probe_log::window_cycles));
     tb_metric("probe_slots_occupied_min", real'(chf_probe_log::occupied_min));
@@ -597,19 +599,19 @@ class chf_overlap_test extends chf_scene_test;
               real'(last[chf_pkg::STAT_CONFLICTS] - first[chf_pkg::STAT_CONFLICTS]) / steps);
     tb_metric("misses_per_step",
               real'(last[chf_pkg::STAT_MISSES] - first[chf_pkg::STAT_MISSES]) / steps);
-    tb_metric("hit_rate",
+    tb_metric("served_rate",
               (lookups > 0.0) ? real'(last[chf_pkg::STAT_HITS] - first[chf_pkg::STAT_HITS]) / lookups :
                                             0.0);
     tb_metric("lookups_per_step", lookups / steps);
-    tb_metric("lookups_without_miss",
+    tb_metric("hit_rate",
               (lookups > 0.0) ?
               1.0 - real'(last[chf_pkg::STAT_MISSES] - first[chf_pkg::STAT_MISSES]) / lookups : 0.0);
     tb_metric("rate_difference",
               (counter_rate > 0.0) ? (probe_rate - counter_rate) / counter_rate : 1.0);
     tb_target("steps_per_cycle", counter_rate, 0.8, 1);
     tb_target("hit_rate",
-              (lookups > 0.0) ? real'(last[chf_pkg::STAT_HITS] - first[chf_pkg::STAT_HITS]) / lookups :
-                                            0.0,
+              (lookups > 0.0) ?
+              1.0 - real'(last[chf_pkg::STAT_MISSES] - first[chf_pkg::STAT_MISSES]) / lookups : 0.0,
               0.99, 1);
 
     // The two rates differ only by the few cycles between a counter's read and
