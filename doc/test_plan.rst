@@ -560,9 +560,9 @@ from the token request, which marks the slot being taken, to that admission.
 The step rate over the 4,000 cycles around the commit is compared with the
 4,000 cycles before them, from probe samples every 50 cycles.
 
-The sample hit rate of section 3.5 is HITS over LOOKUPS, and a lookup that
-replays for a conflict counts in LOOKUPS and not in HITS. The tests therefore
-print the fraction of lookups without a miss beside it.
+The sample hit rate of section 3.5 is 1 - MISSES over LOOKUPS. A lookup that
+replays for a conflict counts in LOOKUPS and not in HITS, so the tests print
+HITS over LOOKUPS beside it as the served rate.
 
 6 Scene cases
 =============
