@@ -18,12 +18,17 @@ rtl/chf_box/chf_box_lane.sv
 rtl/chf_box/chf_box_pass_fifo.sv
 rtl/chf_xform/chf_xform.sv
 rtl/chf_xform/chf_xform_lane.sv
+rtl/chf_bcache/chf_bcache_pkg.sv
 rtl/chf_bcache/chf_bcache.sv
 rtl/chf_bcache/chf_bcache_banks.sv
+rtl/chf_bcache/chf_bcache_brick.sv
+rtl/chf_bcache/chf_bcache_fill.sv
 rtl/chf_bcache/chf_bcache_first.sv
+rtl/chf_bcache/chf_bcache_ind.sv
 rtl/chf_bcache/chf_bcache_lines.sv
 rtl/chf_bcache/chf_bcache_miss.sv
 rtl/chf_bcache/chf_bcache_mshr.sv
+rtl/chf_bcache/chf_bcache_outcome.sv
 rtl/chf_bcache/chf_bcache_tags.sv
 rtl/chf_bcache/chf_bcache_waiters.sv
 rtl/chf_trilin/chf_trilin.sv

@@ -593,12 +593,12 @@ module tb_bcache;
     forever begin
       @(posedge clk);
       if (!rst_n) continue;
-      if (dut.u_brick_miss.primary == 4'hf && dut.s6_equal[0][3:1] == '0 &&
-          dut.s6_equal[1][3:2] == '0 && dut.s6_equal[2][3] == 1'b0) begin
+      if (dut.u_brick.u_miss.primary == 4'hf && dut.u_brick.s6_equal[0][3:1] == '0 &&
+          dut.u_brick.s6_equal[1][3:2] == '0 && dut.u_brick.s6_equal[2][3] == 1'b0) begin
         cover_four_misses++;
       end
-      if ((dut.brick_tag_bypass & dut.need_brick) != '0 ||
-          (dut.ind_tag_bypass & dut.need_ind) != '0) begin
+      if ((dut.u_brick.tag_bypass & dut.u_brick.need_brick) != '0 ||
+          (dut.u_ind.tag_bypass & dut.u_ind.need_ind) != '0) begin
         cover_freeing_lookup++;
       end
       if (dut.direct != '0) cover_freeing_merge++;
@@ -618,16 +618,16 @@ module tb_bcache;
       if (dut.join_full != '0) cover_full_file++;
       if (dut.reserve) cover_reserve++;
       if (dut.u_mshr.grant_any && dut.u_mshr.reserved_q[dut.grant_index]) cover_reserved_alloc++;
-      if ((dut.brick_install && (dut.fill_head.error || dut.mshr_error[dut.fill_index])) ||
-          (dut.ind_install && dut.ind_beat_q.error)) begin
+      if ((dut.brick_install && (dut.u_fill.fill_head.error || dut.mshr_error[dut.u_fill.fill_index])) ||
+          (dut.ind_install && dut.u_fill.ind_beat_q.error)) begin
         cover_error_install++;
       end
       if (slot_free_valid && dut.waiting[slot_free[RAY_W-1:0]]) cover_free_waiter++;
       if (dut.fill_force && dut.fill_write) cover_forced_fill++;
-      if ((dut.bank_read & ~dut.bank_served) != '0) cover_bank_conflict++;
-      if (dut.u_brick_miss.bypass != '0 || dut.u_ind_miss.bypass != '0) cover_bypass++;
-      if (dut.ind_write && (dut.need_alloc_ind & dut.s2_hit) != '0) cover_line_steal++;
-      if (dut.fill_head_valid && dut.fill_head.last && dut.poison[dut.fill_index]) begin
+      if ((dut.u_brick.bank_read & ~dut.u_brick.bank_served) != '0) cover_bank_conflict++;
+      if (dut.u_brick.u_miss.bypass != '0 || dut.u_ind.u_miss.bypass != '0) cover_bypass++;
+      if (dut.ind_write && (dut.u_ind.need_alloc_ind & dut.u_ind.s2_hit) != '0) cover_line_steal++;
+      if (dut.u_fill.fill_head_valid && dut.u_fill.fill_head.last && dut.poison[dut.u_fill.fill_index]) begin
         cover_poison_beat++;
       end
       for (int m = 0; m < MSHRS; m++) begin

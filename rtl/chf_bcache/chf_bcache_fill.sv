@@ -1,0 +1,217 @@
+// ============================================================================
+// chf_bcache_fill.sv : brick and indirection fill beats
+// ============================================================================
+
+module chf_bcache_fill
+  import chf_pkg::*;
+#(
+    parameter  chf_cfg_t    CFG         = CHF_CFG,
+    localparam int unsigned MSHRS       = CFG.mshrs,
+    localparam int unsigned MSHR_W      = MSHRS > 1 ? $clog2(MSHRS) : 1,
+    localparam int unsigned SET_W       = $clog2(CFG.cache_sets),
+    localparam int unsigned WAY_W       = CFG.cache_ways > 1 ? $clog2(CFG.cache_ways) : 1,
+    localparam int unsigned IND_WAY_W   = CFG.ind_ways > 1 ? $clog2(CFG.ind_ways) : 1,
+    localparam int unsigned ENTRY_WAY_W = WAY_W > IND_WAY_W ? WAY_W : IND_WAY_W,
+    localparam int unsigned LINE_W      = ADDR_W - $clog2(BEAT_BYTES)
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic         [          1:0]                  rd_beat_valid_i,
+    output logic         [          1:0]                  rd_beat_ready_o,
+    input  mem_rd_beat_t [          1:0]                  rd_beat_i,
+    input  logic         [    MSHRS-1:0]                  mshr_live_i,
+    input  logic         [    MSHRS-1:0]                  mshr_poisoned_i,
+    input  logic         [    MSHRS-1:0]                  mshr_settled_i,
+    input  logic         [    MSHRS-1:0]                  mshr_error_i,
+    input  logic         [    MSHRS-1:0]                  mshr_ind_i,
+    input  logic         [    MSHRS-1:0][     LINE_W-1:0] mshr_key_i,
+    input  logic         [    MSHRS-1:0][ENTRY_WAY_W-1:0] mshr_way_i,
+    input  logic         [    MSHRS-1:0]                  poison_i,
+    output logic                                          fill_offer_o,
+    output logic                                          fill_force_o,
+    output logic         [    WAY_W-1:0]                  fill_way_o,
+    output logic         [    SET_W-1:0]                  fill_set_o,
+    output logic         [          3:0]                  fill_beat_o,
+    output logic         [   DATA_W-1:0]                  fill_data_o,
+    input  logic                                          fill_write_i,
+    output logic                                          brick_free_o,
+    output logic         [   MSHR_W-1:0]                  brick_free_index_o,
+    output logic                                          brick_error_o,
+    output logic         [   MSHR_W-1:0]                  brick_error_index_o,
+    output logic                                          brick_install_o,
+    output atlas_slot_t                                   brick_install_key_o,
+    output logic         [    WAY_W-1:0]                  brick_install_way_o,
+    output logic                                          brick_install_error_o,
+    output logic                                          ind_free_o,
+    output logic         [   MSHR_W-1:0]                  ind_free_index_o,
+    output logic                                          ind_install_o,
+    output logic         [   LINE_W-1:0]                  ind_install_key_o,
+    output logic         [IND_WAY_W-1:0]                  ind_install_way_o,
+    output logic                                          ind_install_error_o,
+    output logic                                          ind_write_o,
+    output logic         [   DATA_W-1:0]                  ind_data_o,
+    output logic         [    MSHRS-1:0]                  stop_o,
+    output logic                                          busy_o
+);
+
+  localparam int unsigned REQ_BRICK = 0;
+  localparam int unsigned REQ_IND = 1;
+
+  // Fill buffer depth and the wait after which a beat takes its cycle
+  localparam int unsigned FILL_DEPTH = 4;
+  localparam int unsigned FILL_WAIT = 1;
+  localparam int unsigned FILL_COUNT_W = $clog2(FILL_DEPTH + 1);
+  localparam int unsigned WAIT_W = $clog2(FILL_WAIT + 1);
+
+  // ==========================================================================
+  // Brick fills
+  // ==========================================================================
+
+  mem_rd_beat_t                    fill_head;
+  logic         [      MSHR_W-1:0] fill_index;
+  logic                            fill_head_valid;
+  logic                            fill_pop;
+  logic         [FILL_COUNT_W-1:0] fill_count;
+  logic                            fill_dropped;
+  logic         [      WAIT_W-1:0] fill_wait_q;
+
+  chf_fifo #(
+      .T    (mem_rd_beat_t),
+      .DEPTH(FILL_DEPTH)
+  ) u_fill_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rd_beat_valid_i[REQ_BRICK]),
+      .in_ready_o (rd_beat_ready_o[REQ_BRICK]),
+      .in_data_i  (rd_beat_i[REQ_BRICK]),
+      .out_valid_o(fill_head_valid),
+      .out_ready_i(fill_pop),
+      .out_data_o (fill_head),
+      .count_o    (fill_count)
+  );
+
+  // Beats of a poisoned MSHR are dropped at once. Poison from a token at the
+  // brick lookup stage in this cycle counts too.
+  assign fill_index = fill_head.tag[MSHR_W-1:0];
+  assign fill_dropped = fill_head_valid && (mshr_poisoned_i[fill_index] || poison_i[fill_index]);
+  assign fill_offer_o = fill_head_valid && !fill_dropped && mshr_settled_i[fill_index];
+  assign fill_force_o = fill_wait_q == WAIT_W'(FILL_WAIT);
+  assign fill_pop = fill_dropped || fill_write_i;
+  assign fill_way_o = mshr_way_i[fill_index][WAY_W-1:0];
+  assign fill_set_o = mshr_key_i[fill_index][SET_W-1:0];
+  assign fill_beat_o = fill_head.beat[3:0];
+  assign fill_data_o = fill_head.data;
+
+  assign brick_error_o = fill_write_i && fill_head.error;
+  assign brick_error_index_o = fill_index;
+  assign brick_free_o = fill_pop && fill_head.last;
+  assign brick_free_index_o = fill_index;
+  assign brick_install_o = fill_write_i && fill_head.last;
+  assign brick_install_key_o = mshr_key_i[fill_index][ATLAS_SLOT_W-1:0];
+  assign brick_install_way_o = mshr_way_i[fill_index][WAY_W-1:0];
+  assign brick_install_error_o = mshr_error_i[fill_index] || fill_head.error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_wait_q <= '0;
+    end else if (fill_pop || !fill_head_valid) begin
+      fill_wait_q <= '0;
+    end else if (!fill_force_o) begin
+      fill_wait_q <= fill_wait_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Indirection fills
+  // ==========================================================================
+
+  // An indirection beat is written into every lane copy in the cycle after it
+  // arrives, and lanes reading a copy in that cycle replay. The port is never
+  // held, as the memory interface expects of this source.
+  mem_rd_beat_t ind_beat_q;
+  logic         ind_beat_valid_q;
+  logic         ind_dropped;
+
+  assign rd_beat_ready_o[REQ_IND] = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ind_beat_valid_q <= 1'b0;
+    end else begin
+      ind_beat_valid_q <= rd_beat_valid_i[REQ_IND];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ind_beat_q <= rd_beat_i[REQ_IND];
+  end
+
+  assign ind_free_index_o    = ind_beat_q.tag[MSHR_W-1:0];
+  assign ind_dropped         = mshr_poisoned_i[ind_free_index_o] || poison_i[ind_free_index_o];
+  assign ind_free_o          = ind_beat_valid_q;
+  assign ind_install_o       = ind_beat_valid_q && !ind_dropped;
+  assign ind_write_o         = ind_install_o && !ind_beat_q.error;
+  assign ind_install_key_o   = mshr_key_i[ind_free_index_o];
+  assign ind_install_way_o   = mshr_way_i[ind_free_index_o][IND_WAY_W-1:0];
+  assign ind_install_error_o = ind_beat_q.error;
+  assign ind_data_o          = ind_beat_q.data;
+
+  // ==========================================================================
+  // MSHR stop vector
+  // ==========================================================================
+
+  always_comb begin
+    stop_o = poison_i;
+    if (brick_free_o) stop_o[brick_free_index_o] = 1'b1;
+    if (ind_free_o) stop_o[ind_free_index_o] = 1'b1;
+  end
+
+  assign busy_o = fill_head_valid || ind_beat_valid_q;
+
+  // ==========================================================================
+  // Unused
+  // ==========================================================================
+
+  logic unused_fill;
+  assign unused_fill = ^{fill_head.tag, fill_head.beat, ind_beat_q.tag, ind_beat_q.beat,
+                         ind_beat_q.last, fill_count};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_poisoned_no_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(brick_install_o && (mshr_poisoned_i[brick_free_index_o] || poison_i[brick_free_index_o])) &&
+      !(ind_install_o && (mshr_poisoned_i[ind_free_index_o] || poison_i[ind_free_index_o])))
+  else $error("chf_bcache_fill poisoned MSHR installed a line");
+
+  a_fill_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!fill_write_i || mshr_settled_i[fill_index]) &&
+      (!ind_write_o || mshr_settled_i[ind_free_index_o]))
+  else $error("chf_bcache_fill fill write before the reads of the old line passed");
+
+  a_fill_for_live_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!fill_head_valid || (mshr_live_i[fill_index] && !mshr_ind_i[fill_index])) &&
+      (!ind_beat_valid_q || (mshr_live_i[ind_free_index_o] && mshr_ind_i[ind_free_index_o])))
+  else $error("chf_bcache_fill beat for an MSHR that is not waiting for it");
+
+  a_fill_fifo_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_count <= FILL_COUNT_W'(FILL_DEPTH))
+  else $error("chf_bcache_fill FIFO above depth");
+
+  a_fill_ready_when_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_count < FILL_COUNT_W'(FILL_DEPTH) |-> rd_beat_ready_o[REQ_BRICK])
+  else $error("chf_bcache_fill port held with room in the FIFO");
+
+  a_fill_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_force_o && fill_offer_o |-> fill_write_i)
+  else $error("chf_bcache_fill forced beat did not write");
+`endif
+
+endmodule
