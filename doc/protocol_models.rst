@@ -21,7 +21,8 @@ requests from different rays collide on one slot, one MSHR and one way.
 
 Two ray slots step through free, ready, in flight, parked and done. A ready
 ray issues a pass group with one lookup, which hits, hits an error line,
-merges into a live MSHR, allocates an MSHR or joins the full-file mask. The
+merges into a live MSHR, allocates an MSHR, waits for a way or joins
+the full-file mask. A fill pins its line for the rays it wakes. The
 pass group then returns, and its next state is taken from the lookup result
 and the ray's wake-up flag. Fills return good or with an error, in any order
 across MSHRs. An invalidate of any slot can arrive at any time, so it meets
@@ -116,6 +117,11 @@ The pipeline model leaves out the following:
 - Set exhaustion, which two ways and two MSHRs cannot reach.
 - The pick of a released reservation's next owner, which with two rays can
   only be the other ray.
+- Pinned lines and the way mask (rules 4 and 23). The pipeline model still
+  frees an MSHR at its last beat. Its two ways and two MSHRs cannot exhaust
+  a set, so only the message model checks the pins, and the release of a
+  pin at the allocation stage is argued in the architecture, section 7.3,
+  instead of being stepped cycle by cycle.
 
 3 Properties
 ============
@@ -136,7 +142,8 @@ at least once.
    * - Ownership
      - At most one valid way per slot. At most one live MSHR per slot, each
        on its own way. Never a valid line and a live MSHR for one slot. The
-       way of a live MSHR holds no valid tag.
+       way of a live MSHR holds no valid tag. A filled MSHR with pins keeps
+       its line valid in its own way, which no other MSHR holds.
      - Invariant
      - Both
    * - Data
@@ -153,11 +160,13 @@ at least once.
      - Invariant, assertion
      - Both
    * - Wake-up
-     - A parked ray is in a live MSHR's waiter mask or in the full-file mask.
-       A full-file waiter exists only while every MSHR is live or reserved. A
+     - A parked ray is in a live MSHR's waiter mask, in the way mask or in
+       the full-file mask. A full-file waiter exists only while no MSHR is
+       free and unreserved. A
        reservation belongs to a ray slot that is in use and will use or
-       release it. Waiter and full-file bits only name rays in use. A
-       wake-up never names a free ray slot.
+       release it. Waiter, pin, way and full-file bits only name rays in
+       use. A pinned ray is never parked. A wake-up never names a free ray
+       slot.
      - Invariant, assertion
      - Both
    * - Deadlock
@@ -187,7 +196,8 @@ runs it. The targets ``protocol`` (both message model runs) and ``pipeline``
 run one model. A run fails on any error, deadlock, unmet liveness property or
 unhit cover, on a missing rumur, and when it passes the 300 s limit.
 
-The results below were measured on an 8-thread host with rumur 2025.02.02.
+The results below were measured on an 8-thread host with rumur 2025.02.02,
+while other jobs shared the host.
 
 .. list-table::
    :header-rows: 1
@@ -199,26 +209,26 @@ The results below were measured on an 8-thread host with rumur 2025.02.02.
      - Run time
      - Result
    * - chf_cache_protocol
-     - 114,807
-     - 869,643
-     - 15 s
+     - 275,924
+     - 2,046,305
+     - 90 s
      - No error
    * - chf_cache_protocol, one way
-     - 33,762
-     - 240,453
-     - 3 s
+     - 66,658
+     - 471,228
+     - 15 s
      - No error
    * - chf_cache_pipeline
      - 211,657
      - 989,401
-     - 109 s
+     - 126 s
      - No error
 
 About two thirds of the pipeline model's run time is spent in the liveness
 check. Generating and compiling the three verifiers adds about 40 s. The
 message model was also run once with three ray slots and two slots
-(1,405,826 states, 290 s, no error). That run is not part of ``make model``
-because it is close to the time limit.
+(1,405,826 states, 290 s, no error) before the pinned lines of rule 23 were
+added. That run is not part of ``make model`` and was not repeated.
 
 5 Rules decided by the models
 =============================
@@ -249,15 +259,16 @@ the counterexample of section 6 that forced it.
        parks.
      - Section 4.2, decided
    * - 3
-     - The victim is any way of the set that no live MSHR holds, valid or
-       not, and its tag is cleared in the allocation cycle. A poisoned MSHR
-       holds no way. The replacement order is free.
+     - The victim is any way of the set that no live or filled MSHR holds,
+       valid or not, and its tag is cleared in the allocation cycle. A
+       poisoned MSHR holds no way. The replacement order is free.
      - Section 5, decided
    * - 4
-     - When every way of the set is held by a live MSHR, a primary miss that
-       could otherwise allocate sets its waiter bit in one of those MSHRs,
-       parks and allocates nothing. That MSHR's free leaves its way to take.
-     - C4
+     - When every way of the set is held by a live or filled MSHR, a primary
+       miss that could otherwise allocate joins the way mask, parks and
+       allocates nothing. A poison or the end of a pin wakes the whole way
+       mask, and a join in the cycle of such an event is woken at once.
+     - C4, decided
    * - 5
      - The compare stage sees the tags and MSHRs as they are at the start of
        the cycle, plus the free made by that cycle's last fill beat (tag
@@ -276,8 +287,10 @@ the counterexample of section 6 that forced it.
        pending, and the ray parks only if another lane of the pass waits.
      - Section 5, decided
    * - 8
-     - A merge into an MSHR that frees in the same cycle sets the ray's bit in
-       that cycle's wake-up vector instead of a waiter bit.
+     - A merge into an MSHR whose fill ends in the same cycle sets the ray's
+       bit in that cycle's wake-up vector and also its waiter bit, which the
+       fill keeps as a pin. A merge into an MSHR poisoned in that cycle sets
+       only the wake-up bit.
      - Section 5
    * - 9
      - A freed MSHR is reserved for one full-file waiter, picked from the mask
@@ -301,19 +314,20 @@ the counterexample of section 6 that forced it.
        counter. A bank read placed further from the compare needs one.
      - Section 5, decided
    * - 12
-     - The last beat writes its row, sets the tag valid and frees the MSHR in
-       one cycle. Its waiters, with the merges of rule 8, form that cycle's
-       wake-up vector.
-     - Section 5
+     - The last beat writes its row, sets the tag valid and turns the MSHR
+       filled in one cycle. Its waiters, with the merges of rule 8, form that
+       cycle's wake-up vector and stay in the mask as pins.
+     - Section 5, decided
    * - 13
-     - An error response installs an error line in the MSHR's way, frees the
-       MSHR and wakes its waiters like a good fill.
+     - An error response installs an error line in the MSHR's way, turns the
+       MSHR filled and wakes and pins its waiters like a good fill.
      - Section 5
    * - 14
      - An invalidate clears a valid tag of its slot and poisons a live MSHR
        of its slot. Poisoning releases the way, clears the waiter mask and
        wakes every waiter at once. An MSHR that is already poisoned is left
        as it is.
+       A filled MSHR of the slot loses its pins and frees.
      - Section 5, decided
    * - 15
      - A poisoned MSHR stays allocated until its fill has fully returned on
@@ -349,14 +363,22 @@ the counterexample of section 6 that forced it.
        there is one, and that ray is woken.
      - C2
    * - 21
-     - Freeing a ray slot clears its bit in every waiter mask and in the
-       full-file mask, and clears its flag.
+     - Freeing a ray slot clears its bit in every waiter and pin mask, in the
+       way mask and in the full-file mask, and clears its flag.
      - Section 4.1
    * - 22
      - Abort makes every parked ray ready. An aborted ray's next pass ends it
        without a lookup. An aborted ray that is in flight at the abort returns
        by rule 16, so it can park, and is then woken by its fill.
      - Section 6, decided
+   * - 23
+     - A filled MSHR keeps its way until its pin mask is empty and then
+       frees, and the free is reserved for a full-file waiter like any other.
+       A ray's lookup clears its bits in the masks of every live and filled
+       MSHR before a lookup that still misses joins again, and an aborted
+       ray's final pass clears them too. A pinned ray is therefore never
+       parked, and each waiter of a fill finds the line at its next lookup.
+     - Architecture 7.3, decided
 
 6 Counterexamples
 =================

@@ -16,7 +16,7 @@ type
 
   ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED, RAY_DONE };
   pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_ERROR, PASS_MISS, PASS_ABORT };
-  mshr_state_t : enum { MSHR_FREE, MSHR_LIVE, MSHR_POISONED };
+  mshr_state_t : enum { MSHR_FREE, MSHR_LIVE, MSHR_POISONED, MSHR_FILLED };
   resv_t       : enum { RESV_NONE, RESV_GRANTED, RESV_ISSUED };
 
   ray_r : record
@@ -27,6 +27,7 @@ type
     flag    : boolean;
     aborted : boolean;
     full    : boolean;
+    way     : boolean;
     resv    : resv_t;
   end;
 
@@ -75,9 +76,17 @@ begin
   return exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].slot = s end;
 end;
 
+-- A filled MSHR keeps its way until every ray pinned on it has looked it up
 function way_held(w : way_t) : boolean;
 begin
-  return exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].way = w end;
+  return exists m : mshr_t do
+    (mshr[m].state = MSHR_LIVE | mshr[m].state = MSHR_FILLED) & mshr[m].way = w
+  end;
+end;
+
+function pinned(m : mshr_t) : boolean;
+begin
+  return exists r : ray_t do mshr[m].waiters[r] end;
 end;
 
 -- A ray that carries a reservation allocates only the MSHR reserved for it.
@@ -128,6 +137,35 @@ begin
   end;
 end;
 
+-- A way given back wakes every ray that waits for a way
+procedure wake_way_waiters();
+begin
+  for r : ray_t do
+    if ray[r].way then
+      wake(r);
+      ray[r].way := false;
+    end;
+  end;
+end;
+
+-- A lookup, or a final pass that makes none, ends the ray's pins and its
+-- waits on live MSHRs. A lookup that still misses joins again.
+procedure unpin(r : ray_t);
+begin
+  for m : mshr_t do
+    if mshr[m].state = MSHR_LIVE | mshr[m].state = MSHR_FILLED then
+      mshr[m].waiters[r] := false;
+    end;
+  end;
+end;
+
+procedure free_mshr(m : mshr_t);
+begin
+  mshr[m].state := MSHR_FREE;
+  undefine mshr[m].slot;
+  undefine mshr[m].way;
+end;
+
 procedure reserve(m : mshr_t; q : ray_t);
 begin
   assert ray[q].full "reservation for a ray outside the full-file mask";
@@ -163,8 +201,9 @@ begin
   line[w].stale  := false;
 end;
 
--- A poisoned MSHR drops its data and frees only now, because its read is
--- still outstanding on the same tracker entry.
+-- A good or failed fill installs its line and pins it for its waiters,
+-- which are woken. A poisoned MSHR drops its data and frees only now,
+-- because its read is still outstanding on the same tracker entry.
 procedure complete_fill(m : mshr_t; ok : boolean);
 begin
   switch mshr[m].state
@@ -173,14 +212,17 @@ begin
     line[mshr[m].way].slot   := mshr[m].slot;
     line[mshr[m].way].failed := !ok;
     line[mshr[m].way].stale  := fill[m].stale;
-    wake_waiters(m);
+    for r : ray_t do
+      if mshr[m].waiters[r] then
+        wake(r);
+      end;
+    end;
+    mshr[m].state := MSHR_FILLED;
   case MSHR_POISONED:
-  case MSHR_FREE:
-    error "fill response for a free MSHR";
+    free_mshr(m);
+  case MSHR_FREE, MSHR_FILLED:
+    error "fill response for an MSHR without a fill";
   end;
-  mshr[m].state := MSHR_FREE;
-  undefine mshr[m].slot;
-  undefine mshr[m].way;
   fill[m].busy  := false;
   fill[m].stale := false;
 end;
@@ -199,6 +241,7 @@ begin
     ray[r].flag    := false;
     ray[r].aborted := false;
     ray[r].full    := false;
+    ray[r].way     := false;
     ray[r].resv    := RESV_NONE;
   end;
   for m : mshr_t do
@@ -243,6 +286,8 @@ ruleset r : ray_t do
     ray[r].state := RAY_FLIGHT;
     ray[r].pass  := PASS_ABORT;
     ray[r].full  := false;
+    ray[r].way   := false;
+    unpin(r);
     if ray[r].resv = RESV_GRANTED then
       ray[r].resv := RESV_ISSUED;
     end;
@@ -259,6 +304,7 @@ ruleset r : ray_t do
       ray[r].pending := true;
       ray[r].slot    := s;
       ray[r].full    := false;
+      ray[r].way     := false;
       if ray[r].resv = RESV_GRANTED then
         ray[r].resv := RESV_ISSUED;
       end;
@@ -311,6 +357,7 @@ ruleset r : ray_t do
       mshr[m].waiters[r] := false;
     end;
     ray[r].full  := false;
+    ray[r].way   := false;
     ray[r].flag  := false;
     ray[r].state := RAY_FREE;
   end;
@@ -329,6 +376,7 @@ ruleset r : ray_t do
       line[w].valid & line[w].slot = ray[r].slot
     ==>
     begin
+      unpin(r);
       if line[w].failed then
         cover "error line hit" true;
         ray[r].pass := PASS_ERROR;
@@ -346,6 +394,7 @@ ruleset r : ray_t do
       mshr[m].state = MSHR_LIVE & mshr[m].slot = ray[r].slot
     ==>
     begin
+      unpin(r);
       mshr[m].waiters[r] := true;
       ray[r].pass := PASS_MISS;
     end;
@@ -358,6 +407,7 @@ ruleset r : ray_t do
       ==>
       begin
         assert !fill[m].busy "MSHR allocated with an earlier fill outstanding";
+        unpin(r);
         if ray[r].resv = RESV_ISSUED then
           cover "reserved MSHR allocated" true;
           mshr[m].reserved := false;
@@ -383,24 +433,23 @@ ruleset r : ray_t do
   ==>
   begin
     assert ray[r].resv != RESV_ISSUED "reserved MSHR not found";
+    unpin(r);
     ray[r].full := true;
     ray[r].pass := PASS_MISS;
   end;
 
-  -- With every way of the set held by a live MSHR there is no victim. The
-  -- ray waits on one of those MSHRs, whose free leaves a way to take.
-  ruleset m : mshr_t do
-    rule "lookup with no victim way"
-      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
-      !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
-      (exists n : mshr_t do may_allocate(r, n) end) &
-      (forall w : way_t do way_held(w) end) &
-      mshr[m].state = MSHR_LIVE
-    ==>
-    begin
-      mshr[m].waiters[r] := true;
-      ray[r].pass := PASS_MISS;
-    end;
+  -- With every way of the set held by a live or filled MSHR there is no
+  -- victim. The ray waits for a way, which a poison or a pin end gives back.
+  rule "lookup with no victim way"
+    ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
+    !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
+    (exists n : mshr_t do may_allocate(r, n) end) &
+    (forall w : way_t do way_held(w) end)
+  ==>
+  begin
+    unpin(r);
+    ray[r].way  := true;
+    ray[r].pass := PASS_MISS;
   end;
 
 end;
@@ -412,7 +461,7 @@ end;
 ruleset m : mshr_t; ok : boolean do
 
   rule "fill response"
-    fill[m].busy & !any_full_waiter()
+    fill[m].busy & (mshr[m].state = MSHR_LIVE | !any_full_waiter())
   ==>
   begin
     complete_fill(m, ok);
@@ -420,10 +469,34 @@ ruleset m : mshr_t; ok : boolean do
 
   ruleset q : ray_t do
     rule "fill response, reserve for a full-file waiter"
-      fill[m].busy & ray[q].full
+      fill[m].busy & mshr[m].state = MSHR_POISONED & ray[q].full
     ==>
     begin
       complete_fill(m, ok);
+      reserve(m, q);
+    end;
+  end;
+
+end;
+
+-- A filled MSHR frees once every pinned ray has looked its line up again
+ruleset m : mshr_t do
+
+  rule "pin ends"
+    mshr[m].state = MSHR_FILLED & !pinned(m) & !any_full_waiter()
+  ==>
+  begin
+    free_mshr(m);
+    wake_way_waiters();
+  end;
+
+  ruleset q : ray_t do
+    rule "pin ends, reserve for a full-file waiter"
+      mshr[m].state = MSHR_FILLED & !pinned(m) & ray[q].full
+    ==>
+    begin
+      free_mshr(m);
+      wake_way_waiters();
       reserve(m, q);
     end;
   end;
@@ -450,6 +523,14 @@ ruleset s : slot_t do
         undefine mshr[m].way;
         fill[m].stale := true;
         wake_waiters(m);
+        wake_way_waiters();
+      end;
+      -- The pins of an invalidated line end, and the MSHR frees by "pin ends"
+      if mshr[m].state = MSHR_FILLED & mshr[m].slot = s then
+        cover "pinned line invalidated" pinned(m);
+        for r : ray_t do
+          mshr[m].waiters[r] := false;
+        end;
       end;
     end;
   end;
@@ -522,7 +603,21 @@ invariant "no stale line installed"
   forall w : way_t do line[w].valid -> !line[w].stale end;
 
 invariant "allocated MSHR owns exactly one fill"
-  forall m : mshr_t do (mshr[m].state != MSHR_FREE) = fill[m].busy end;
+  forall m : mshr_t do
+    (mshr[m].state = MSHR_LIVE | mshr[m].state = MSHR_POISONED) = fill[m].busy
+  end;
+
+invariant "pinned line kept in its way"
+  forall m : mshr_t do
+    (mshr[m].state = MSHR_FILLED & pinned(m)) ->
+      (line[mshr[m].way].valid & line[mshr[m].way].slot = mshr[m].slot)
+  end;
+
+invariant "one filled MSHR per way"
+  forall a : mshr_t do forall b : mshr_t do
+    (a != b & mshr[a].state = MSHR_FILLED & mshr[b].state != MSHR_FREE &
+     mshr[b].state != MSHR_POISONED) -> mshr[a].way != mshr[b].way
+  end end;
 
 invariant "poisoned MSHR has no waiters"
   forall m : mshr_t do forall r : ray_t do
@@ -541,10 +636,12 @@ cover "fresh MSHR beside a poisoned one for the same slot"
 
 -- Only a set with fewer ways than MSHRs can run out of victims.
 cover "primary miss waits for a way"
+  WAY_COUNT >= MSHR_COUNT | exists r : ray_t do ray[r].way end;
+
+cover "primary miss waits for a pinned way"
   WAY_COUNT >= MSHR_COUNT |
   exists r : ray_t do exists m : mshr_t do
-    mshr[m].state = MSHR_LIVE & mshr[m].waiters[r] & ray[r].pending &
-    ray[r].slot != mshr[m].slot
+    ray[r].way & mshr[m].state = MSHR_FILLED & pinned(m)
   end end;
 
 cover "ray slot reused while its old fill is outstanding"
@@ -560,9 +657,14 @@ cover "ray slot reused while its old fill is outstanding"
 invariant "parked ray has a waker"
   forall r : ray_t do
     ray[r].state = RAY_PARKED ->
-      (ray[r].full |
+      (ray[r].full | ray[r].way |
        exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].waiters[r] end)
   end;
+
+invariant "pinned ray is not parked"
+  forall m : mshr_t do forall r : ray_t do
+    (mshr[m].state = MSHR_FILLED & mshr[m].waiters[r]) -> ray[r].state != RAY_PARKED
+  end end;
 
 invariant "full-file waiters only while no MSHR is free"
   any_full_waiter() ->
@@ -577,7 +679,7 @@ invariant "reservation owner can use it"
 
 invariant "waiter bits only for live rays"
   forall m : mshr_t do forall r : ray_t do
-    (mshr[m].waiters[r] | ray[r].full) -> ray[r].state != RAY_FREE
+    (mshr[m].waiters[r] | ray[r].full | ray[r].way) -> ray[r].state != RAY_FREE
   end end;
 
 ruleset r : ray_t do
