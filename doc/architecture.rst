@@ -98,11 +98,11 @@ whenever it is not empty.
 
 A box lane carries the candidate number, instance, bound, margin, indirection
 offset and distance scale. ``chf_xform`` turns it into a grid lane: the
-``outside`` flag (and the bound as ``fallback``), the entry index N, the cell
-and the weights. ``chf_bcache`` gives each lane an outcome:
+``outside`` flag, the entry index N, the cell and the weights.
+``chf_bcache`` gives each lane an outcome:
 
-* VALUE with ``value`` the bound for an outside lane, or the margin for an
-  entry without PRESENT.
+* VALUE with ``value`` the margin, for an outside lane or an entry without
+  PRESENT.
 * SAMPLE with the eight footprint bytes (``sample[b]`` from parity bank b),
   the parity of the footprint's base cell and the weights.
 * PENDING when the lane could not be served in this pass.
@@ -225,7 +225,99 @@ minus the fetch pointer, modulo the ring size). ``job_fetched`` pulses count
 that number down. A superseded slot retires when that number and its
 reference count are both zero.
 
-7 Memory ports
+7 Brick cache
+=============
+
+7.1 Stages
+----------
+
+``chf_bcache`` looks up the indirection entry of every lane and then its brick,
+in a fixed pipeline of nine cycles. Each cache has a compare stage, which
+compares the lanes' keys with the tags and with the live MSHRs and registers
+the result, and an allocation stage in the next cycle, which resolves hits,
+merges and primary misses. The following table gives the stages and the
+module that holds each.
+
+============== ===== ====================== ===========================================
+Stage          Cycle Module                 Work
+============== ===== ====================== ===========================================
+Address        0     ``chf_bcache_ind``     Entry address, indirection range of token 0
+Line compare   1     ``chf_bcache_ind``     Indirection tags and MSHRs, four lanes
+Line allocate  2     ``chf_bcache_ind``     Merge, allocation, line read
+Entry          4     ``chf_bcache_ind``     Entry select, PRESENT
+Brick compare  5     ``chf_bcache_brick``   Brick tags and MSHRs, invalidate of a token
+Brick allocate 6     ``chf_bcache_brick``   Merge, allocation, bank read
+Outcome        9     ``chf_bcache_outcome`` Lane outcome, statistics
+============== ===== ====================== ===========================================
+
+Both caches share the MSHR file (``chf_bcache_mshr``), the waiter masks
+(``chf_bcache_waiters``) and one allocation per cycle. Fill beats are taken by
+``chf_bcache_fill``.
+
+7.2 MSHR states
+---------------
+
+An MSHR is free, live, poisoned or filled. A primary miss makes a free MSHR
+live and claims a victim way, whose tag is cleared. The last fill beat
+installs the line and turns the MSHR filled. An invalidate turns a live MSHR
+poisoned, which holds no way and drops its fill. A poisoned MSHR frees when
+its fill has returned, and a filled MSHR frees when its pin ends.
+
+Each MSHR has a waiter mask of ray slots. While it is live the mask holds
+the ray that allocated it and the rays that merged into it. The fill wakes
+every ray in the mask and keeps the mask as the pin mask. A merge in the
+cycle of the last beat wakes the ray at once and also sets its pin bit.
+
+7.3 Pinned lines
+----------------
+
+A filled line is pinned. Its way is never chosen as a victim until every ray
+in the pin mask has looked the line up again, or its slot has been freed, or
+the line has been invalidated. A ray has looked the line up when the first
+pass of its next pass group reaches that cache's allocation stage. That pass
+comes after the compare of every pass of the group, and the way it hit keeps
+its data for one more cycle, because a new fill cannot write it earlier.
+The same pass clears the ray's bit in the masks of live MSHRs of that cache,
+and a lane that still misses merges again in the same cycle. The victim of a
+primary miss is a way of its set that no live or filled MSHR holds. The
+indirection cache and the brick cache follow the same rules. A filled MSHR
+is not free, so each miss holds its MSHR for one more loop of its waiters
+after the fill.
+
+A primary miss that finds every way of its set held waits for a way. The ray
+joins the way mask and parks. Every poison and every end of a pin gives a way
+back and wakes the whole way mask. A miss that waits for a way in the cycle
+of such an event is woken at once. The way mask is cleared for a ray when it
+issues a new pass group and when its slot is freed.
+
+Progress follows from three bounds. A filled MSHR frees within the time a woken ray
+needs to be issued again and reach the allocation stage, because every ray
+in its pin mask was woken by the fill and parks again only after issuing
+another pass group. A woken merge waiter therefore finds its line at its next
+lookup, unless the line was invalidated, in which case it reads memory
+again. A way waiter is woken whenever a way is given back, and every way is
+given back within a fill latency plus that pin time. Two cases fall outside
+these bounds. A way waiter has no priority over a new miss on the same set,
+so its number of retries is not bounded, although every retry follows a way
+given back to some miss. A lane that hit its pinned line but was displaced by
+a bank conflict or a fill beat replays without the pin. A ray that finished
+with a memory error in the group that joined a mask keeps its pin until its
+slot is freed.
+
+7.4 Full MSHR file
+------------------
+
+A primary miss that finds no MSHR to allocate joins the full-file mask and
+parks. A freed MSHR is reserved for one ray of that mask, picked round-robin,
+and that ray is woken. The ray's next pass group carries the reservation and
+either allocates the reserved MSHR or releases it at the end of the group,
+and a released reservation is offered to the next waiter. Issuing a pass
+group, a finish included, clears the ray's full-file bit, so a ray of an
+aborted job leaves the mask with its finish pass and is never granted a
+reservation afterwards. Freeing a slot clears its bits in every mask and
+drops its reservation.
+
+8 Memory ports
 ==============
 
 ``chf_mem`` serves five read sources (descriptors, rays, lists, brick fills,

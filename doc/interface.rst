@@ -698,21 +698,34 @@ Two lanes of one pass on one brick              Both are served. Same row of a s
 Two lanes on different rows of one sub-bank     The higher-numbered lane replays. Results are
                                                 unchanged
 Two lanes missing on two bricks in one cycle    One MSHR is allocated, the other lane replays
-Lookup in the cycle an MSHR frees               The lookup sees the line valid (a hit), or, if
+Lookup in the cycle a fill ends                 The lookup sees the line valid (a hit), or, if
                                                 it merged, the ray is woken in the same cycle
+                                                and counts as a waiter of that fill
+Primary miss in a set holding a line filled    The line is not evicted before every waiter
+for rays that have not looked it up             of its fill has issued one more pass group, or
+                                                been freed, or the line is invalidated. A
+                                                woken waiter's next pass finds the line (its
+                                                lane is served, or replays for a bank conflict
+                                                or a fill beat)
 Wake-up in the cycle a ray's pass group returns The ray becomes ready, never parked for ever
 Wake-up for a slot that was freed               Ignored; the next ray in the slot is unaffected
 Invalidate against a fill in flight             The fill is discarded and its waiters replay;
                                                 they read memory again
 Fill of a line whose rays all left              The line is installed normally
-Primary miss with every way of its set held by  The ray waits on one of those MSHRs and looks
-live MSHRs                                      up again after that fill
-Primary miss with every MSHR live               The ray waits for a freed MSHR, which is
+Primary miss with every way of its set held by  The ray parks and is woken when any MSHR gives
+live MSHRs or filled lines not yet looked up    a way back (a pin ends or a fill is
+                                                invalidated), then looks up again. The order
+                                                among such rays and new misses is free
+Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
                                                 reserved for one waiting ray, round-robin
 Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR
 frees
 Reservation not used by its ray's next pass     It passes to another waiting ray, which is
                                                 woken
+Abort of a job whose rays wait on a full MSHR   Each aborted ray leaves the full-file waiters
+file, with their results held by write          with its finish pass, so no freed MSHR is
+back-pressure                                   reserved for it and the other waiters get
+                                                every freed MSHR
 Fill response for an invalidated (poisoned)     The data is dropped. A new miss on the slot
 MSHR                                            reads memory again into a fresh MSHR
 Commit while every slot is live, also during    Held pending until a slot retires

@@ -243,7 +243,6 @@ module chf_bcache
   logic        [          1:0]                       full;
   logic        [          1:0]                       blocked;
   logic        [          1:0]                       lost;
-  logic        [          1:0][     MSHR_W-1:0]      holder;
   logic        [   MSHR_W-1:0]                       grant_index;
   logic                                              last_valid;
   logic                                              last_ind;
@@ -260,13 +259,17 @@ module chf_bcache
   logic        [    MSHRS-1:0][     LINE_W-1:0]      mshr_key;
   logic        [    MSHRS-1:0][ENTRY_WAY_W-1:0]      mshr_way;
   logic        [    MSHRS-1:0]                       poison;
-  logic        [    MSHRS-1:0]                       stop;
+  logic        [    MSHRS-1:0]                       fill_done;
+  logic        [    MSHRS-1:0]                       mshr_filled;
+  logic        [    MSHRS-1:0]                       pinned;
+  logic        [    MSHRS-1:0]                       pin_release;
 
   // Waiters and reservations
   logic        [          1:0]                       merge;
   logic        [          1:0][      MSHRS-1:0]      merge_target;
   logic        [          1:0]                       direct;
   logic        [          1:0]                       join_full;
+  logic        [          1:0]                       block;
   logic                                              full_waiting;
   logic                                              pick_valid;
   logic        [    RAY_W-1:0]                       pick;
@@ -275,6 +278,8 @@ module chf_bcache
   logic        [     RAYS-1:0]                       waiting;
   logic                                              group_start;
   logic                                              group_end;
+  logic                                              look_brick;
+  logic                                              way_free;
 
   // Fills
   logic                                              fill_offer;
@@ -354,16 +359,17 @@ module chf_bcache
       .last_key_i         (last_key),
       .last_index_i       (last_index),
       .active_i           (mshr_active),
-      .stop_i             (stop),
+      .stop_i             (poison),
       .grant_i            (grant[REQ_IND]),
       .full_i             (full[REQ_IND]),
       .blocked_i          (blocked[REQ_IND]),
       .lost_i             (lost[REQ_IND]),
-      .holder_i           (holder[REQ_IND]),
+      .fill_done_i        (fill_done),
       .merge_o            (merge[REQ_IND]),
       .merge_target_o     (merge_target[REQ_IND]),
       .direct_o           (direct[REQ_IND]),
       .join_o             (join_full[REQ_IND]),
+      .block_o            (block[REQ_IND]),
       .install_i          (ind_install),
       .install_key_i      (ind_install_key),
       .install_way_i      (ind_install_way),
@@ -430,16 +436,17 @@ module chf_bcache
       .last_key_i         (last_key[ATLAS_SLOT_W-1:0]),
       .last_index_i       (last_index),
       .active_i           (mshr_active),
-      .stop_i             (stop),
+      .stop_i             (poison),
       .grant_i            (grant[REQ_BRICK]),
       .full_i             (full[REQ_BRICK]),
       .blocked_i          (blocked[REQ_BRICK]),
       .lost_i             (lost[REQ_BRICK]),
-      .holder_i           (holder[REQ_BRICK]),
+      .fill_done_i        (fill_done),
       .merge_o            (merge[REQ_BRICK]),
       .merge_target_o     (merge_target[REQ_BRICK]),
       .direct_o           (direct[REQ_BRICK]),
       .join_o             (join_full[REQ_BRICK]),
+      .block_o            (block[REQ_BRICK]),
       .install_i          (brick_install),
       .install_key_i      (brick_install_key),
       .install_way_i      (brick_install_way),
@@ -460,11 +467,19 @@ module chf_bcache
   // A reservation not used by the group that it armed is released at the end
   assign group_end = ray_pass_bank && carry_bank.side.group_last;
 
+  // The first pass of a group at an allocation stage follows the compare of
+  // every pass of the group, and the line it hit survives one more cycle,
+  // so the ray's pins of that cache end there
+  assign look_brick = ray_pass_bank && carry_bank.side.group_first;
+
+  // A poison or the end of a pin gives a way back to the misses that wait
+  assign way_free = poison != '0 || pin_release != '0;
+
   // ==========================================================================
   // MSHR file and waiters
   // ==========================================================================
 
-  assign reserve   = pick_valid && reserve_open;
+  assign reserve = pick_valid && reserve_open;
 
   chf_bcache_mshr #(
       .CFG(CFG)
@@ -498,7 +513,6 @@ module chf_bcache
       .full_o             (full),
       .blocked_o          (blocked),
       .lost_o             (lost),
-      .holder_o           (holder),
       .grant_index_o      (grant_index),
       .last_valid_o       (last_valid),
       .last_ind_o         (last_ind),
@@ -514,12 +528,17 @@ module chf_bcache
       .slot_free_valid_i  (slot_free_valid_i),
       .slot_free_i        (slot_free_i[RAY_W-1:0]),
       .brick_free_i       (brick_free),
+      .brick_fill_i       (brick_install),
       .brick_free_index_i (brick_free_index),
       .brick_error_i      (brick_beat_error),
       .brick_error_index_i(brick_error_index),
       .ind_free_i         (ind_free),
+      .ind_fill_i         (ind_install),
       .ind_free_index_i   (ind_free_index),
+      .pinned_i           (pinned),
+      .release_o          (pin_release),
       .live_o             (mshr_live),
+      .filled_o           (mshr_filled),
       .active_o           (mshr_active),
       .poisoned_o         (mshr_poisoned),
       .settled_o          (mshr_settled),
@@ -549,13 +568,25 @@ module chf_bcache
       .issue_ray_i      (ray_read),
       .join_i           (join_full),
       .join_ray_i       ({ray_read, ray_bank}),
-      .stop_i           (stop),
+      .poison_i         (poison),
+      .fill_i           (fill_done),
+      .free_i           (pin_release),
+      .filled_i         (mshr_filled),
+      .ind_i            (mshr_ind),
+      .look_brick_i     (look_brick),
+      .look_brick_ray_i (ray_bank),
+      .look_ind_i       (group_start),
+      .look_ind_ray_i   (ray_read),
+      .block_i          (block),
+      .block_ray_i      ({ray_read, ray_bank}),
+      .way_free_i       (way_free),
       .reserve_i        (reserve),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i[RAY_W-1:0]),
       .full_waiting_o   (full_waiting),
       .pick_valid_o     (pick_valid),
       .pick_o           (pick),
+      .pinned_o         (pinned),
       .waiting_o        (waiting),
       .wake_valid_o     (wake_valid_o),
       .wake_mask_o      (wake_mask_o)
@@ -604,7 +635,7 @@ module chf_bcache
       .ind_install_error_o  (ind_install_error),
       .ind_write_o          (ind_write),
       .ind_data_o           (ind_data),
-      .stop_o               (stop),
+      .fill_o               (fill_done),
       .busy_o               (fill_busy)
   );
 
@@ -626,7 +657,7 @@ module chf_bcache
       .stat_o         (stat_o)
   );
 
-  assign idle_o = mshr_live == '0 && !fill_busy;
+  assign idle_o = (mshr_live | mshr_filled) == '0 && !fill_busy;
 
   // ==========================================================================
   // Unused
@@ -694,6 +725,33 @@ module chf_bcache
   a_line_or_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_and_mshr)
   else $error("chf_bcache slot with a valid line and a live MSHR");
+
+  // A filled MSHR's way holds its line until the pin ends
+  logic filled_lost;
+
+  always_comb begin
+    filled_lost = 1'b0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if (mshr_filled[m] && !mshr_ind[m]) begin
+        if (!brick_tag_valid[mshr_key[m][SET_W-1:0]][mshr_way[m][WAY_W-1:0]] ||
+            brick_tag_key[mshr_key[m][SET_W-1:0]][mshr_way[m][WAY_W-1:0]] !=
+            mshr_key[m][ATLAS_SLOT_W-1:SET_W]) begin
+          filled_lost = 1'b1;
+        end
+      end
+      if (mshr_filled[m] && mshr_ind[m]) begin
+        if (!ind_tag_valid[mshr_key[m][IND_SET_W-1:0]][mshr_way[m][IND_WAY_W-1:0]] ||
+            ind_tag_key[mshr_key[m][IND_SET_W-1:0]][mshr_way[m][IND_WAY_W-1:0]] !=
+            mshr_key[m][LINE_W-1:IND_SET_W]) begin
+          filled_lost = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pinned_line_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !filled_lost)
+  else $error("chf_bcache pinned line left its way");
 
   a_waiter_in_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting & ~in_use_q) == '0)

@@ -50,7 +50,7 @@ module chf_bcache_fill
     output logic                                          ind_install_error_o,
     output logic                                          ind_write_o,
     output logic         [   DATA_W-1:0]                  ind_data_o,
-    output logic         [    MSHRS-1:0]                  stop_o,
+    output logic         [    MSHRS-1:0]                  fill_o,
     output logic                                          busy_o
 );
 
@@ -157,13 +157,13 @@ module chf_bcache_fill
   assign ind_data_o          = ind_beat_q.data;
 
   // ==========================================================================
-  // MSHR stop vector
+  // Completed fills
   // ==========================================================================
 
   always_comb begin
-    stop_o = poison_i;
-    if (brick_free_o) stop_o[brick_free_index_o] = 1'b1;
-    if (ind_free_o) stop_o[ind_free_index_o] = 1'b1;
+    fill_o = '0;
+    if (brick_install_o) fill_o[brick_free_index_o] = 1'b1;
+    if (ind_install_o) fill_o[ind_free_index_o] = 1'b1;
   end
 
   assign busy_o = fill_head_valid || ind_beat_valid_q;

@@ -23,17 +23,18 @@ module chf_bcache_miss
     input  logic [MSHR_W-1:0]             last_index_i,
     input  logic [ MSHRS-1:0]             active_i,
     input  logic [ MSHRS-1:0]             stop_i,
+    input  logic [ MSHRS-1:0]             fill_i,
     input  logic                          grant_i,
     input  logic                          full_i,
     input  logic                          blocked_i,
     input  logic                          lost_i,
-    input  logic [MSHR_W-1:0]             holder_i,
     output logic                          request_o,
     output logic [LANE_W-1:0]             request_lane_o,
     output logic                          merge_o,
     output logic [ MSHRS-1:0]             merge_target_o,
     output logic                          direct_o,
     output logic                          join_o,
+    output logic                          block_o,
     output logic [ LANES-1:0]             park_o,
     output logic [ LANES-1:0]             miss_o
 );
@@ -79,36 +80,37 @@ module chf_bcache_miss
   // Waits
   // ==========================================================================
 
-  // A lane waits on the MSHR it matched, on the previous allocation, on the
-  // allocation of its own pass, or, when every way of its set is held, on the
-  // lowest MSHR that holds one.
-  logic [LANES-1:0]             waiting;
+  // A lane waits on the MSHR it matched or on the previous allocation. When
+  // every way of its set is held, the requesting lane waits for a way.
+  logic [LANES-1:0]             blocking;
   logic [LANES-1:0][MSHR_W-1:0] target;
-  logic [LANES-1:0]             target_live;
+  logic [LANES-1:0]             target_open;
 
   for (genvar l = 0; l < LANES; l++) begin : g_wait
-    assign waiting[l] = merging[l] || (same[l] && blocked_i);
-    assign target[l] = match_i[l] ? index_i[l] : merging[l] ? last_index_i : holder_i;
-    assign target_live[l] = active_i[target[l]] && !stop_i[target[l]];
+    assign blocking[l] = same[l] && blocked_i;
+    assign target[l] = match_i[l] ? index_i[l] : last_index_i;
+    assign target_open[l] = active_i[target[l]] && !stop_i[target[l]];
   end
 
-  // A wait on an MSHR that frees or is poisoned in this cycle goes into this
-  // cycle's wake-up vector instead of the mask
+  // A wait on an MSHR that is poisoned in this cycle goes into this cycle's
+  // wake-up vector instead of the mask. A wait on an MSHR whose fill ends in
+  // this cycle goes into both, so the ray is woken and pins the line.
   always_comb begin
     merge_target_o = '0;
     direct_o = 1'b0;
     for (int unsigned l = 0; l < LANES; l++) begin
-      if (waiting[l] && target_live[l]) merge_target_o[target[l]] = 1'b1;
-      if (waiting[l] && !target_live[l]) direct_o = 1'b1;
+      if (merging[l] && target_open[l]) merge_target_o[target[l]] = 1'b1;
+      if (merging[l] && (!target_open[l] || fill_i[target[l]])) direct_o = 1'b1;
     end
   end
 
   assign merge_o = merge_target_o != '0;
   assign join_o  = request_o && full_i;
+  assign block_o = blocked_i;
 
   for (genvar l = 0; l < LANES; l++) begin : g_outcome
-    assign park_o[l] = waiting[l] || (same[l] && grant_i) || (primary[l] && full_i);
-    assign miss_o[l] = waiting[l] || (same[l] && grant_i);
+    assign park_o[l] = merging[l] || blocking[l] || (same[l] && grant_i) || (primary[l] && full_i);
+    assign miss_o[l] = merging[l] || blocking[l] || (same[l] && grant_i);
   end
 
   // ==========================================================================
@@ -129,7 +131,7 @@ module chf_bcache_miss
 
   a_park_joined :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      park_o != '0 |-> merge_o || direct_o || join_o || grant_i)
+      park_o != '0 |-> merge_o || direct_o || join_o || block_o || grant_i)
   else $error("chf_bcache_miss park without a waiter mask or wake-up");
 
   a_classes_apart :
@@ -138,11 +140,7 @@ module chf_bcache_miss
 
   a_blocked_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) blocked_i |-> park_o[request_lane_o])
-  else $error("chf_bcache_miss miss on a fully held set did not wait on a holder");
-
-  a_holder_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) blocked_i |-> active_i[holder_i])
-  else $error("chf_bcache_miss wait on a set without a holder");
+  else $error("chf_bcache_miss miss on a fully held set did not wait for a way");
 `endif
 
 endmodule

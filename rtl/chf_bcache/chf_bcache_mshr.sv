@@ -45,7 +45,6 @@ module chf_bcache_mshr
     output logic        [               1:0]                  full_o,
     output logic        [               1:0]                  blocked_o,
     output logic        [               1:0]                  lost_o,
-    output logic        [               1:0][     MSHR_W-1:0] holder_o,
     output logic        [        MSHR_W-1:0]                  grant_index_o,
     output logic                                              last_valid_o,
     output logic                                              last_ind_o,
@@ -61,12 +60,17 @@ module chf_bcache_mshr
     input  logic                                              slot_free_valid_i,
     input  logic        [         RAY_W-1:0]                  slot_free_i,
     input  logic                                              brick_free_i,
+    input  logic                                              brick_fill_i,
     input  logic        [        MSHR_W-1:0]                  brick_free_index_i,
     input  logic                                              brick_error_i,
     input  logic        [        MSHR_W-1:0]                  brick_error_index_i,
     input  logic                                              ind_free_i,
+    input  logic                                              ind_fill_i,
     input  logic        [        MSHR_W-1:0]                  ind_free_index_i,
+    input  logic        [         MSHRS-1:0]                  pinned_i,
+    output logic        [         MSHRS-1:0]                  release_o,
     output logic        [         MSHRS-1:0]                  live_o,
+    output logic        [         MSHRS-1:0]                  filled_o,
     output logic        [         MSHRS-1:0]                  active_o,
     output logic        [         MSHRS-1:0]                  poisoned_o,
     output logic        [         MSHRS-1:0]                  settled_o,
@@ -88,6 +92,7 @@ module chf_bcache_mshr
   // ==========================================================================
 
   logic [MSHRS-1:0]                  live_q;
+  logic [MSHRS-1:0]                  filled_q;
   logic [MSHRS-1:0]                  poisoned_q;
   logic [MSHRS-1:0]                  ind_q;
   logic [MSHRS-1:0]                  error_q;
@@ -101,6 +106,7 @@ module chf_bcache_mshr
 
   assign active     = live_q & ~poisoned_q;
   assign live_o     = live_q;
+  assign filled_o   = filled_q;
   assign active_o   = active;
   assign poisoned_o = poisoned_q;
   assign settled_o  = settled_q;
@@ -137,14 +143,17 @@ module chf_bcache_mshr
   end
 
   // ==========================================================================
-  // Ways held by live fills
+  // Ways held by live fills and pinned lines
   // ==========================================================================
 
+  logic [MSHRS-1:0] holds;
   logic [1:0][MSHRS-1:0] in_set;
 
+  assign holds = active | filled_q;
+
   for (genvar m = 0; m < MSHRS; m++) begin : g_in_set
-    assign in_set[REQ_IND][m] = active[m] && ind_q[m] && key_q[m][IND_SET_W-1:0] == ind_held_set_i;
-    assign in_set[REQ_BRICK][m] = active[m] && !ind_q[m] && key_q[m][SET_W-1:0] == brick_held_set_i;
+    assign in_set[REQ_IND][m]   = holds[m] && ind_q[m] && key_q[m][IND_SET_W-1:0] == ind_held_set_i;
+    assign in_set[REQ_BRICK][m] = holds[m] && !ind_q[m] && key_q[m][SET_W-1:0] == brick_held_set_i;
   end
 
   always_comb begin
@@ -156,22 +165,12 @@ module chf_bcache_mshr
     end
   end
 
-  // With every way of its set held, a miss waits on the lowest holder
-  for (genvar r = 0; r < 2; r++) begin : g_holder
-    logic unused_found;
-
-    chf_bcache_first #(
-        .N(MSHRS)
-    ) u_first_holder (
-        .bits_i (in_set[r]),
-        .found_o(unused_found),
-        .index_o(holder_o[r])
-    );
-  end
-
   // ==========================================================================
   // Poison
   // ==========================================================================
+
+  // An invalidate of a pinned line ends the pin, since the line is gone
+  logic [MSHRS-1:0] dropped;
 
   for (genvar m = 0; m < MSHRS; m++) begin : g_poison
     logic by_range;
@@ -181,7 +180,16 @@ module chf_bcache_mshr
         {1'b0, key_q[m]} < range_high_i;
     assign by_slot = inval_i && !ind_q[m] && key_q[m] == LINE_W'(inval_slot_i);
     assign poison_o[m] = active[m] && (by_range || by_slot);
+    assign dropped[m] = filled_q[m] && (by_range || by_slot);
   end
+
+  // ==========================================================================
+  // Pinned lines
+  // ==========================================================================
+
+  // A filled MSHR keeps its way until every ray that waited on the fill has
+  // looked the line up again or left, so no miss can evict it first
+  assign release_o = filled_q & (~pinned_i | dropped);
 
   // ==========================================================================
   // Allocation
@@ -200,7 +208,7 @@ module chf_bcache_mshr
   logic                          priority_q;
   logic                          grant_any;
 
-  assign free_open = ~live_q & ~reserved_q;
+  assign free_open = ~live_q & ~filled_q & ~reserved_q;
 
   chf_bcache_first #(
       .N(MSHRS)
@@ -261,6 +269,7 @@ module chf_bcache_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q     <= '0;
+      filled_q   <= '0;
       poisoned_q <= '0;
       ind_q      <= '0;
       error_q    <= '0;
@@ -291,6 +300,11 @@ module chf_bcache_mshr
               (ind_free_i && ind_free_index_i == MSHR_W'(m))) begin
             live_q[m] <= 1'b0;
           end
+          if ((brick_fill_i && brick_free_index_i == MSHR_W'(m)) ||
+              (ind_fill_i && ind_free_index_i == MSHR_W'(m))) begin
+            filled_q[m] <= 1'b1;
+          end
+          if (release_o[m]) filled_q[m] <= 1'b0;
 
           // Reservation life
           if (reserve_i && reserve_index == MSHR_W'(m)) begin
@@ -409,12 +423,23 @@ module chf_bcache_mshr
   else $error("chf_bcache_mshr two live MSHRs for one key");
 
   a_allocate_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_any |-> !live_q[grant_index_o])
-  else $error("chf_bcache_mshr allocated a live MSHR");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_any |-> !live_q[grant_index_o] && !filled_q[grant_index_o])
+  else $error("chf_bcache_mshr allocated a live or filled MSHR");
 
   a_reserved_is_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (reserved_q & live_q) == '0)
-  else $error("chf_bcache_mshr reserved MSHR is live");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reserved_q & (live_q | filled_q)) == '0)
+  else $error("chf_bcache_mshr reserved MSHR is live or filled");
+
+  a_filled_not_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (filled_q & live_q) == '0)
+  else $error("chf_bcache_mshr MSHR both live and filled");
+
+  a_fill_not_poisoned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!brick_fill_i || (brick_free_i && !poisoned_q[brick_free_index_i])) &&
+      (!ind_fill_i || (ind_free_i && !poisoned_q[ind_free_index_i])))
+  else $error("chf_bcache_mshr fill completed on a poisoned MSHR");
 
   a_one_reservation_per_ray :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !double_reservation)

@@ -25,13 +25,25 @@ module chf_bcache_waiters
     input  logic [ RAY_W-1:0]            issue_ray_i,
     input  logic [       1:0]            join_i,
     input  logic [       1:0][RAY_W-1:0] join_ray_i,
-    input  logic [ MSHRS-1:0]            stop_i,
+    input  logic [ MSHRS-1:0]            poison_i,
+    input  logic [ MSHRS-1:0]            fill_i,
+    input  logic [ MSHRS-1:0]            free_i,
+    input  logic [ MSHRS-1:0]            filled_i,
+    input  logic [ MSHRS-1:0]            ind_i,
+    input  logic                         look_brick_i,
+    input  logic [ RAY_W-1:0]            look_brick_ray_i,
+    input  logic                         look_ind_i,
+    input  logic [ RAY_W-1:0]            look_ind_ray_i,
+    input  logic [       1:0]            block_i,
+    input  logic [       1:0][RAY_W-1:0] block_ray_i,
+    input  logic                         way_free_i,
     input  logic                         reserve_i,
     input  logic                         slot_free_valid_i,
     input  logic [ RAY_W-1:0]            slot_free_i,
     output logic                         full_waiting_o,
     output logic                         pick_valid_o,
     output logic [ RAY_W-1:0]            pick_o,
+    output logic [ MSHRS-1:0]            pinned_o,
     output logic [  RAYS-1:0]            waiting_o,
     output logic                         wake_valid_o,
     output logic [  RAYS-1:0]            wake_mask_o
@@ -43,14 +55,20 @@ module chf_bcache_waiters
 
   logic [MSHRS-1:0][RAYS-1:0] mask_q;
   logic [ RAYS-1:0]           full_q;
+  logic [ RAYS-1:0]           way_q;
   logic [ RAYS-1:0]           freed;
   logic [ RAYS-1:0]           wake;
 
   assign freed = slot_free_valid_i ? RAYS'(1) << slot_free_i : '0;
 
   always_comb begin
-    waiting_o = full_q;
+    waiting_o = full_q | way_q;
     for (int unsigned m = 0; m < MSHRS; m++) waiting_o |= mask_q[m];
+  end
+
+  // A filled MSHR's mask holds the rays that have not looked its line up
+  for (genvar m = 0; m < MSHRS; m++) begin : g_pinned
+    assign pinned_o[m] = mask_q[m] != '0;
   end
 
   // ==========================================================================
@@ -113,20 +131,25 @@ module chf_bcache_waiters
   // Wake-ups
   // ==========================================================================
 
-  // A stopping MSHR wakes its whole mask, and a reservation wakes its ray
+  // A fill or a poison wakes the whole mask, a reservation wakes its ray, and
+  // a released way wakes every ray that waits for a way
   logic [RAYS-1:0] stop_wake;
+  logic [RAYS-1:0] way_wake;
   logic [     1:0] direct_live;
+  logic [     1:0] block_live;
   logic            wake_any;
 
   always_comb begin
     stop_wake = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      if (stop_i[m]) stop_wake |= mask_q[m];
+      if (poison_i[m] || fill_i[m]) stop_wake |= mask_q[m];
     end
     stop_wake &= ~freed;
-    wake = stop_wake;
+    way_wake = way_free_i ? way_q & ~freed : '0;
+    wake = stop_wake | way_wake;
     for (int unsigned r = 0; r < 2; r++) begin
       if (direct_i[r]) wake[direct_ray_i[r]] = 1'b1;
+      if (block_i[r] && way_free_i) wake[block_ray_i[r]] = 1'b1;
     end
     if (reserve_i) wake[pick_q] = 1'b1;
     wake &= ~freed;
@@ -136,9 +159,11 @@ module chf_bcache_waiters
   // path from the allocation stage
   for (genvar r = 0; r < 2; r++) begin : g_direct_live
     assign direct_live[r] = direct_i[r] && !freed[direct_ray_i[r]];
+    assign block_live[r]  = block_i[r] && way_free_i && !freed[block_ray_i[r]];
   end
 
-  assign wake_any = stop_wake != '0 || direct_live != '0 || reserve_i;
+  assign wake_any = stop_wake != '0 || way_wake != '0 || direct_live != '0 || block_live != '0 ||
+      reserve_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,15 +181,27 @@ module chf_bcache_waiters
 
   logic [MSHRS-1:0][RAYS-1:0] mask_d;
   logic [ RAYS-1:0]           full_d;
+  logic [ RAYS-1:0]           way_d;
+  logic [ RAYS-1:0]           looked_brick;
+  logic [ RAYS-1:0]           looked_ind;
 
+  assign looked_brick = look_brick_i ? RAYS'(1) << look_brick_ray_i : '0;
+  assign looked_ind   = look_ind_i ? RAYS'(1) << look_ind_ray_i : '0;
+
+  // The first pass of a group at a cache's allocation stage comes after the
+  // compare of every pass of the group, so the ray leaves every mask of that
+  // cache there. A filled MSHR then drops the ray's pin, and a live one is
+  // joined again by the merge of a lane that still misses, which wins over
+  // the clear in the same cycle. Merges never target a filled MSHR.
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
       mask_d[m] = mask_q[m];
-      if (stop_i[m]) begin
+      if (poison_i[m] || free_i[m]) begin
         mask_d[m] = '0;
       end else if (alloc_i && alloc_index_i == MSHR_W'(m)) begin
         mask_d[m] = RAYS'(1) << alloc_ray_i;
       end else begin
+        mask_d[m] &= ~(ind_i[m] ? looked_ind : looked_brick);
         for (int unsigned r = 0; r < 2; r++) begin
           if (merge_i[r] && merge_target_i[r][m]) mask_d[m][merge_ray_i[r]] = 1'b1;
         end
@@ -172,8 +209,8 @@ module chf_bcache_waiters
       mask_d[m] &= ~freed;
     end
 
-    // A new pass group leaves the full-file mask, and rejoins if it still
-    // finds the file full
+    // A new pass group leaves the full-file and way masks, and rejoins if it
+    // still finds the file full or its set held
     full_d = full_q;
     if (issue_i) full_d[issue_ray_i] = 1'b0;
     for (int unsigned r = 0; r < 2; r++) begin
@@ -181,15 +218,24 @@ module chf_bcache_waiters
     end
     if (reserve_i) full_d[pick_q] = 1'b0;
     full_d &= ~freed;
+
+    way_d = way_free_i ? '0 : way_q;
+    if (issue_i) way_d[issue_ray_i] = 1'b0;
+    for (int unsigned r = 0; r < 2; r++) begin
+      if (block_i[r] && !way_free_i) way_d[block_ray_i[r]] = 1'b1;
+    end
+    way_d &= ~freed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '0;
       full_q <= '0;
+      way_q  <= '0;
     end else begin
       mask_q <= mask_d;
       full_q <= full_d;
+      way_q  <= way_d;
     end
   end
 
@@ -210,8 +256,9 @@ module chf_bcache_waiters
     joined = '0;
     if (alloc_i) joined[alloc_ray_i] = 1'b1;
     for (int unsigned r = 0; r < 2; r++) begin
-      if (merge_i[r] && (merge_target_i[r] & ~stop_i) != '0) joined[merge_ray_i[r]] = 1'b1;
+      if (merge_i[r] && (merge_target_i[r] & ~poison_i) != '0) joined[merge_ray_i[r]] = 1'b1;
       if (join_i[r]) joined[join_ray_i[r]] = 1'b1;
+      if (block_i[r]) joined[block_ray_i[r]] = 1'b1;
     end
   end
 
@@ -237,13 +284,18 @@ module chf_bcache_waiters
 
   a_merge_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !((merge_i[0] && (merge_target_i[0] & stop_i) != '0) ||
-        (merge_i[1] && (merge_target_i[1] & stop_i) != '0)))
-  else $error("chf_bcache_waiters merge into a stopping MSHR");
+      !((merge_i[0] && (merge_target_i[0] & (poison_i | free_i | filled_i)) != '0) ||
+        (merge_i[1] && (merge_target_i[1] & (poison_i | free_i | filled_i)) != '0)))
+  else $error("chf_bcache_waiters merge into a poisoned, freeing or filled MSHR");
 
   a_alloc_not_stopping :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !stop_i[alloc_index_i])
-  else $error("chf_bcache_waiters allocation of a stopping MSHR");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i |-> !poison_i[alloc_index_i] && !fill_i[alloc_index_i] && !filled_i[alloc_index_i])
+  else $error("chf_bcache_waiters allocation of a busy MSHR");
+
+  a_fill_not_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fill_i & filled_i) == '0)
+  else $error("chf_bcache_waiters fill of a filled MSHR");
 
   a_allocated_mask_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> mask_q[alloc_index_i] == '0)

@@ -1,1 +1,2 @@
+dv/unit/bcache/bcache_scenario.sv
 dv/unit/bcache/tb_bcache.sv

@@ -95,6 +95,38 @@ module tb_bcache;
       .idle_o            (idle)
   );
 
+  // Directed cases, each on a cache of its own
+  bit set_thrash_done;
+  bit line_thrash_done;
+  bit done_reservation_done;
+  int set_thrash_errors;
+  int line_thrash_errors;
+  int done_reservation_errors;
+
+  bcache_scenario #(
+      .CFG     (CFG),
+      .SCENARIO(0)
+  ) u_set_thrash (
+      .done_o  (set_thrash_done),
+      .errors_o(set_thrash_errors)
+  );
+
+  bcache_scenario #(
+      .CFG     (CFG),
+      .SCENARIO(1)
+  ) u_line_thrash (
+      .done_o  (line_thrash_done),
+      .errors_o(line_thrash_errors)
+  );
+
+  bcache_scenario #(
+      .CFG     (CFG),
+      .SCENARIO(2)
+  ) u_done_reservation (
+      .done_o  (done_reservation_done),
+      .errors_o(done_reservation_errors)
+  );
+
   // The staging bank answers the token index in the same cycle
   assign token_inval = inval_list[token_index];
 
@@ -1257,6 +1289,10 @@ module tb_bcache;
     if (cover_bypass == 0) fail("not covered: previous-cycle allocation bypass");
     if (cover_release == 0) fail("not covered: unused reservation released");
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
+    if (!set_thrash_done || !line_thrash_done || !done_reservation_done) begin
+      fail("directed cases still running at the end of the test");
+    end
+    errors += set_thrash_errors + line_thrash_errors + done_reservation_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

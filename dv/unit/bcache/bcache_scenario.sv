@@ -1,0 +1,470 @@
+// ============================================================================
+// bcache_scenario.sv : directed chf_bcache cases with their own cache
+// ============================================================================
+
+module bcache_scenario
+  import chf_pkg::*;
+#(
+    parameter chf_cfg_t CFG      = CHF_CFG,
+    parameter int       SCENARIO = 0
+) (
+    output bit done_o,
+    output int errors_o
+);
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  // 0: forty rays on forty bricks of one brick set
+  // 1: forty rays on forty indirection lines of one indirection set
+  // 2: reservations for rays of an aborted job that stay done
+  localparam int SET_THRASH = 0;
+  localparam int LINE_THRASH = 1;
+  localparam int DONE_RESERVATION = 2;
+
+  localparam int RAYS = CFG.rays;
+  localparam int MSHRS = CFG.mshrs;
+  localparam int THRASH_RAYS = 40;
+  localparam int FINISH_LIMIT = 40000;
+
+  // Memory and ray loop timing under load, which plusargs can change
+  localparam int IND_LATENCY = 30;
+  localparam int FREE_DELAY = 10;
+
+  int brick_min;
+  int brick_max;
+  int return_min;
+  int return_max;
+
+  // Scene
+  localparam logic [31:0] TABLE_BASE = 32'h0010_0000;
+  localparam logic [31:0] ATLAS_BASE = 32'h0400_0000;
+
+  // Done-reservation case: 16 held fills, a large aborted job and one ray of
+  // a second job, then a few new rays once that ray has finished
+  localparam int HOLDERS = MSHRS;
+  localparam int LATE_RAYS = 4;
+  localparam int ABORT_RAYS = RAYS - HOLDERS - 1 - LATE_RAYS - 3 < 100 ?
+      RAYS - HOLDERS - 1 - LATE_RAYS - 3 : 100;
+  localparam int LONE_RAY = HOLDERS + ABORT_RAYS;
+  localparam int PARK_AT = 1500;
+  localparam int ABORT_AT = 2500;
+  localparam int RELEASE_AT = 3500;
+  localparam int ABORT_FREE_AT = 30000;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           grid_valid;
+  grid_pass_t                     grid;
+  logic                           sample_valid;
+  sample_pass_t                   sample;
+  epoch_params_t [MAX_EPOCHS-1:0] params;
+  inst_t                          token_index;
+  logic                           token_done_valid;
+  token_done_t                    token_done;
+  logic                           wake_valid;
+  logic          [      RAYS-1:0] wake_mask;
+  logic                           slot_free_valid;
+  slot_t                          slot_free;
+  logic          [           1:0] rd_req_valid;
+  logic          [           1:0] rd_req_ready;
+  mem_rd_req_t   [           1:0] rd_req;
+  logic          [           1:0] rd_beat_valid;
+  logic          [           1:0] rd_beat_ready;
+  mem_rd_beat_t  [           1:0] rd_beat;
+  bcache_stat_t                   stat;
+  logic                           idle;
+
+  chf_bcache #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .grid_valid_i      (grid_valid),
+      .grid_i            (grid),
+      .sample_valid_o    (sample_valid),
+      .sample_o          (sample),
+      .params_i          (params),
+      .atlas_base_i      (ATLAS_BASE),
+      .token_index_o     (token_index),
+      .token_inval_i     ('0),
+      .token_done_valid_o(token_done_valid),
+      .token_done_o      (token_done),
+      .wake_valid_o      (wake_valid),
+      .wake_mask_o       (wake_mask),
+      .slot_free_valid_i (slot_free_valid),
+      .slot_free_i       (slot_free),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_req_o          (rd_req),
+      .rd_beat_valid_i   (rd_beat_valid),
+      .rd_beat_ready_o   (rd_beat_ready),
+      .rd_beat_i         (rd_beat),
+      .stat_o            (stat),
+      .idle_o            (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Scene
+  // ==========================================================================
+
+  int errors;
+  int cycle;
+
+  function automatic string label();
+    return $sformatf("scenario %0d", SCENARIO);
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d (%s): %s", cycle, label(), message);
+  endtask
+
+  // Entry index and brick slot of each ray
+  function automatic int ray_index(int r);
+    unique case (SCENARIO)
+      SET_THRASH: return r;
+      LINE_THRASH: return 256 * r;
+      default: return r < HOLDERS ? 8 * r : 8 * ((r - HOLDERS) / 7) + 1 + (r - HOLDERS) % 7;
+    endcase
+  endfunction
+
+  // Slots of one brick set are 16 apart, as a grid face stored in order
+  function automatic int entry_slot(int index);
+    unique case (SCENARIO)
+      SET_THRASH: return CFG.cache_sets * (index + 1);
+      LINE_THRASH: return index / 256 + 1;
+      default: return index % 8 == 0 ? index / 8 + 1 : 300 + index;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] brick_byte(int slot);
+    return 8'(slot * 37 + 11);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] line_image(logic [31:0] address);
+    logic [DATA_W-1:0] line;
+    for (int e = 0; e < 16; e++) begin
+      int index;
+      index = int'(({address[31:5], 5'd0} - TABLE_BASE) >> 1) + e;
+      line[16*e+:16] = {1'b1, 15'(entry_slot(index))};
+    end
+    return line;
+  endfunction
+
+  // ==========================================================================
+  // Memory model
+  // ==========================================================================
+
+  typedef struct {
+    int tag;
+    int ready;
+    int beats;
+    int next;
+    int slot;
+    logic [31:0] addr;
+  } response_t;
+
+  response_t responses      [2] [$];
+  int        current        [2];
+  int        brick_requests;
+  bit        hold_bricks;
+
+  task automatic accept_request(int port, mem_rd_req_t request);
+    response_t response;
+    response.tag  = int'(request.tag);
+    response.next = 0;
+    response.addr = request.addr;
+    if (port == 0) begin
+      response.beats = BRICK_BEATS;
+      response.slot  = int'((request.addr - ATLAS_BASE) >> 9);
+      response.ready = cycle + $urandom_range(brick_min, brick_max);
+      brick_requests++;
+    end else begin
+      response.beats = 1;
+      response.slot  = 0;
+      response.ready = cycle + IND_LATENCY;
+    end
+    responses[port].push_back(response);
+  endtask
+
+  // ==========================================================================
+  // Ray model
+  // ==========================================================================
+
+  typedef enum int {
+    RAY_FREE,
+    RAY_READY,
+    RAY_FLIGHT,
+    RAY_PARKED,
+    RAY_DONE
+  } ray_state_e;
+
+  ray_state_e ray_state [RAYS];
+  bit         ray_flag  [RAYS];
+  bit         ray_served[RAYS];
+  bit         ray_park  [RAYS];
+  bit         ray_abort [RAYS];
+  bit         ray_used  [RAYS];
+  int         ray_return[RAYS];
+  int         ray_free  [RAYS];
+  int         ray_done  [RAYS];
+  int         pointer;
+
+  function automatic grid_pass_t build_pass(int r);
+    grid_pass_t pass;
+    pass = '0;
+    pass.side.kind = ray_abort[r] ? PASS_FINISH : ray_used[r] ? PASS_REPLAY : PASS_STEP;
+    pass.side.slot = slot_t'(r);
+    pass.side.group_first = 1'b1;
+    pass.side.group_last = 1'b1;
+    pass.side.group_mask = 8'h1;
+    pass.floor = fix_t'(32'h7fff_ffff);
+    if (!ray_abort[r]) begin
+      pass.lane[0].valid = 1'b1;
+      pass.lane[0].ind_index = 24'(ray_index(r));
+      pass.lane[0].margin = fix_t'(32'h0001_0000);
+      pass.lane[0].dist_scale = dscale_t'(16'h1000);
+    end
+    return pass;
+  endfunction
+
+  task automatic admit(int first, int count);
+    for (int r = first; r < first + count; r++) begin
+      ray_state[r] = RAY_READY;
+      ray_used[r]  = 1'b0;
+      ray_abort[r] = 1'b0;
+      ray_flag[r]  = 1'b0;
+      ray_done[r]  = -1;
+    end
+  endtask
+
+  function automatic bit all_done(int first, int count);
+    for (int r = first; r < first + count; r++) begin
+      if (ray_done[r] < 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Cycle model
+  // ==========================================================================
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    pointer = 0;
+    brick_requests = 0;
+    current = '{-1, -1};
+    hold_bricks = SCENARIO == DONE_RESERVATION;
+    if (!$value$plusargs("brick_min=%d", brick_min)) brick_min = 100;
+    if (!$value$plusargs("brick_max=%d", brick_max)) brick_max = 300;
+    if (!$value$plusargs("return_min=%d", return_min)) return_min = 40;
+    if (!$value$plusargs("return_max=%d", return_max)) return_max = 400;
+    for (int r = 0; r < RAYS; r++) begin
+      ray_state[r] = RAY_FREE;
+      ray_done[r]  = -1;
+      ray_free[r]  = 0;
+    end
+    for (int e = 0; e < MAX_EPOCHS; e++) begin
+      params[e] = '0;
+      params[e].live = 1'b1;
+      params[e].scalars.ind_base = TABLE_BASE;
+    end
+    grid_valid = 1'b0;
+    grid = '0;
+    slot_free_valid = 1'b0;
+    slot_free = '0;
+    rd_req_ready = 2'b11;
+    rd_beat_valid = '0;
+    rd_beat = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  initial begin
+    done_o   = 1'b0;
+    errors_o = 0;
+    wait (rst_n);
+    if (SCENARIO == DONE_RESERVATION) admit(0, HOLDERS);
+    else admit(0, THRASH_RAYS);
+    forever begin
+      @(posedge clk);
+      cycle++;
+
+      // Pass outcomes
+      if (sample_valid && sample.side.kind != PASS_TOKEN) begin
+        int r;
+        r = int'(sample.side.slot);
+        if (ray_state[r] != RAY_FLIGHT) fail($sformatf("ray %0d returned while not in flight", r));
+        if (sample.side.kind != PASS_FINISH) begin
+          unique case (sample.lane[0].outcome)
+            LANE_SAMPLE: begin
+              ray_served[r] = 1'b1;
+              for (int b = 0; b < 8; b++) begin
+                if (sample.lane[0].sample[b] != brick_byte(entry_slot(ray_index(r)))) begin
+                  fail($sformatf("ray %0d read another brick", r));
+                  break;
+                end
+              end
+            end
+            LANE_PENDING: ;
+            default: fail($sformatf("ray %0d lane outcome %s", r, sample.lane[0].outcome.name()));
+          endcase
+        end
+        ray_park[r]   = sample.park;
+        ray_return[r] = cycle + $urandom_range(return_min, return_max);
+      end
+
+      // Wake-ups, then returns, so a wake in the return cycle is kept
+      if (wake_valid) begin
+        for (int r = 0; r < RAYS; r++) begin
+          if (wake_mask[r] && ray_state[r] == RAY_PARKED) ray_state[r] = RAY_READY;
+          else if (wake_mask[r] && ray_state[r] == RAY_FLIGHT) ray_flag[r] = 1'b1;
+        end
+      end
+
+      for (int r = 0; r < RAYS; r++) begin
+        if (ray_state[r] == RAY_FLIGHT && ray_return[r] == cycle) begin
+          if (ray_served[r] || ray_abort[r]) begin
+            ray_state[r] = RAY_DONE;
+            ray_done[r]  = cycle;
+            ray_free[r]  = cycle + FREE_DELAY;
+            if (SCENARIO == DONE_RESERVATION && r >= HOLDERS && r < LONE_RAY) begin
+              ray_free[r] = ABORT_FREE_AT;
+            end
+          end else if (ray_park[r] && !ray_flag[r]) begin
+            ray_state[r] = RAY_PARKED;
+          end else begin
+            ray_state[r] = RAY_READY;
+          end
+          ray_flag[r] = 1'b0;
+        end
+      end
+
+      // Slot frees, one per cycle
+      slot_free_valid <= 1'b0;
+      for (int r = 0; r < RAYS; r++) begin
+        if (ray_state[r] == RAY_DONE && ray_free[r] <= cycle) begin
+          ray_state[r] = RAY_FREE;
+          slot_free_valid <= 1'b1;
+          slot_free <= slot_t'(r);
+          break;
+        end
+      end
+
+      // Memory, each burst in order and bursts in order of readiness
+      for (int p = 0; p < 2; p++) begin
+        if (rd_req_valid[p] && rd_req_ready[p]) accept_request(p, rd_req[p]);
+        if (rd_beat_valid[p] && rd_beat_ready[p]) begin
+          responses[p][current[p]].next++;
+          if (responses[p][current[p]].next == responses[p][current[p]].beats) begin
+            responses[p].delete(current[p]);
+            current[p] = -1;
+          end
+        end
+        if (current[p] < 0 && !(p == 0 && hold_bricks)) begin
+          for (int i = 0; i < responses[p].size(); i++) begin
+            if (responses[p][i].ready <= cycle) begin
+              current[p] = i;
+              break;
+            end
+          end
+        end
+        rd_beat_valid[p] <= 1'b0;
+        if (current[p] >= 0) begin
+          mem_rd_beat_t beat;
+          response_t    response;
+          response   = responses[p][current[p]];
+          beat.tag   = 8'(response.tag);
+          beat.beat  = 5'(response.next);
+          beat.last  = response.next == response.beats - 1;
+          beat.error = 1'b0;
+          if (p == 0) beat.data = {DATA_W / 8{brick_byte(response.slot)}};
+          else beat.data = line_image(response.addr);
+          rd_beat[p] <= beat;
+          rd_beat_valid[p] <= 1'b1;
+        end
+      end
+
+      // Done-reservation case: park the large job and the lone ray behind
+      // the held fills, abort the large job, then release the fills
+      if (SCENARIO == DONE_RESERVATION) begin
+        if (cycle == PARK_AT) begin
+          if (brick_requests != HOLDERS) fail($sformatf("%0d fills held", brick_requests));
+          admit(HOLDERS, ABORT_RAYS + 1);
+        end
+        if (cycle == ABORT_AT) begin
+          for (int r = HOLDERS; r < LONE_RAY; r++) begin
+            if (ray_state[r] != RAY_PARKED) fail($sformatf("ray %0d not parked at the abort", r));
+            ray_abort[r] = 1'b1;
+            if (ray_state[r] == RAY_PARKED) ray_state[r] = RAY_READY;
+          end
+          if (ray_state[LONE_RAY] != RAY_PARKED) fail("lone ray not parked at the abort");
+        end
+        if (cycle == RELEASE_AT) hold_bricks = 1'b0;
+        if (ray_done[LONE_RAY] >= 0 && ray_done[LONE_RAY] == cycle - 1) begin
+          admit(LONE_RAY + 1, LATE_RAYS);
+        end
+      end
+
+      // Issue, one pass per cycle, round-robin over ready rays
+      grid_valid <= 1'b0;
+      for (int k = 0; k < RAYS; k++) begin
+        int r;
+        r = (pointer + k) % RAYS;
+        if (ray_state[r] == RAY_READY) begin
+          grid <= build_pass(r);
+          grid_valid <= 1'b1;
+          ray_state[r] = RAY_FLIGHT;
+          ray_served[r] = 1'b0;
+          ray_park[r] = 1'b0;
+          ray_return[r] = -1;
+          ray_used[r] = 1'b1;
+          pointer = (r + 1) % RAYS;
+          break;
+        end
+      end
+
+      // End of the case
+      if (SCENARIO == DONE_RESERVATION) begin
+        if (all_done(0, LONE_RAY + 1 + LATE_RAYS) && ray_done[LONE_RAY+1] >= 0) begin
+          $display("%s: lone ray done at cycle %0d, late rays by cycle %0d", label(),
+                   ray_done[LONE_RAY], cycle);
+          break;
+        end
+        if (cycle == ABORT_FREE_AT) begin
+          fail("rays of the second job did not finish while the aborted rays stayed done");
+          break;
+        end
+      end else begin
+        if (all_done(0, THRASH_RAYS)) begin
+          $display("%s: %0d rays on one set done by cycle %0d", label(), THRASH_RAYS, cycle);
+          break;
+        end
+        if (cycle == FINISH_LIMIT) begin
+          int count;
+          count = 0;
+          for (int r = 0; r < THRASH_RAYS; r++) if (ray_done[r] >= 0) count++;
+          fail($sformatf(
+               "%0d of %0d rays on one set done after %0d cycles", count, THRASH_RAYS, cycle));
+          break;
+        end
+      end
+    end
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+endmodule
