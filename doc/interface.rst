@@ -701,7 +701,7 @@ Two lanes missing on two bricks in one cycle    One MSHR is allocated, the other
 Lookup in the cycle a fill ends                 The lookup sees the line valid (a hit), or, if
                                                 it merged, the ray is woken in the same cycle
                                                 and counts as a waiter of that fill
-Primary miss in a set holding a line filled    The line is not evicted before every waiter
+Primary miss in a set holding a line filled     The line is not evicted before every waiter
 for rays that have not looked it up             of its fill has issued one more pass group, or
                                                 been freed, or the line is invalidated. A
                                                 woken waiter's next pass finds the line (its
