@@ -203,7 +203,9 @@ class chf_fault_test extends chf_test;
     env.standard_setup();
     target = env.scene.bake_one(SHAPE_SPHERE, 0.8, 0.0, 0.0, 1, 1, 1);
     other  = env.scene.bake_one(SHAPE_TORUS, 1.0, 0.35, 0.0, 2, 2, 2);
-    void'(env.scene.place(target, 12.0, 16.0, 16.0, 0.5, 0.0, 0.9));
+    // The margin stays inside the grid's clearance of 0.4 around the sphere,
+    // so that the rays approach by box bounds and sample the failing brick
+    void'(env.scene.place(target, 12.0, 16.0, 16.0, 0.5, 0.0, 0.02));
     void'(env.scene.place(other, 30.0, 16.0, 16.0, 0.5, 0.2, 0.9));
     void'(env.scene.place(other, 30.0, 30.0, 16.0, 0.5, -0.3, 0.9));
     env.load_instances();
