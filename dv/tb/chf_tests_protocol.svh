@@ -5,6 +5,8 @@
 class chf_protocol_test extends chf_test;
   localparam int CROWDED_SET = 3;
   localparam int SWEEP_HALF = 20;
+  localparam int SWEEP_NEAR = 4;
+  localparam int PIN_REACH = 600;
   // Cycles from the release of a fill to its last beat on an idle R channel
   localparam int FILL_SPAN = 18;
 
@@ -689,25 +691,45 @@ class chf_protocol_test extends chf_test;
     wait_job(probe);
     tb_info($sformatf("probe brick read %0d cycles after its ray record", direct_latency));
 
-    // Sweep of the fill's last beat across the probe's allocation
+    // The MSHR frees when its owner's next pass ends the pin, some cycles
+    // after the last beat, so the freeing cycle is found by a bisection of the
+    // fill's release offset before the sweep crosses it
     take_entries(2 * (2 * SWEEP_HALF + 1), pairs);
     direct   = 0;
     woken    = 0;
     boundary = 0;
-    for (int step = -SWEEP_HALF; step <= SWEEP_HALF; step++) begin
-      int offset;
-      offset = int'(direct_latency) - FILL_SPAN + step;
-      c5_trial(offset, pairs[2*(step+SWEEP_HALF)], pairs[2*(step+SWEEP_HALF)+1], latency,
-               last_beat);
-      if (latency >= 0 && latency <= int'(direct_latency) + 1) direct++;
-      else if (latency > int'(direct_latency) + 1) begin
-        if (woken == 0) boundary = last_beat;
-        woken++;
+    begin
+      int low;
+      int high;
+      int trial;
+      low   = int'(direct_latency) - FILL_SPAN - PIN_REACH;
+      high  = int'(direct_latency) - FILL_SPAN + SWEEP_HALF;
+      trial = 0;
+      while (high - low > 1 && trial < 2 * SWEEP_HALF - 2 * SWEEP_NEAR) begin
+        int middle;
+        middle = (low + high) / 2;
+        c5_trial(middle, pairs[2*trial], pairs[2*trial+1], latency, last_beat);
+        trial++;
+        if (latency >= 0 && latency <= int'(direct_latency) + 1) low = middle;
+        else high = middle;
       end
-      tb_debug(
-          $sformatf(
-          "offset %0d: last fill beat at %0d, probe brick read at %0d", offset, last_beat, latency
-          ));
+      for (int step = -SWEEP_NEAR; step <= SWEEP_NEAR; step++) begin
+        int offset;
+        offset = high + step;
+        c5_trial(offset, pairs[2*trial], pairs[2*trial+1], latency, last_beat);
+        trial++;
+        if (latency >= 0 && latency <= int'(direct_latency) + 1) direct++;
+        else if (latency > int'(direct_latency) + 1) begin
+          if (woken == 0) boundary = last_beat;
+          woken++;
+        end
+        tb_debug($sformatf(
+                 "offset %0d: last fill beat at %0d, probe brick read at %0d",
+                 offset,
+                 last_beat,
+                 latency
+                 ));
+      end
     end
     tb_info($sformatf(
             "sweep: %0d probes allocated at once, %0d woken, first woken with the last beat at %0d",
