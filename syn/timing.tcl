@@ -60,22 +60,23 @@ proc path_cells { path } {
 # Units
 # ============================================================================
 
-# A unit is a kept module under the top, named without its elaboration
-# suffix. Logic outside the kept modules and the ports count as the top,
-# and a unit run counts as one unit.
+# A unit is an instance of the top named u_<unit>, as chf_top names them.
+# Its cells keep the instance as the first part of their path, also where
+# the keep size dissolves the unit module itself. Logic outside the units
+# and the ports count as the top, and a unit run counts as one unit.
 set block    [ord::get_db_block]
 set expected $::env(CHF_UNITS)
 set unit_of  [dict create]
 if { [lsearch -exact $expected $top] < 0 } {
-  foreach child [[$block getTopModule] getChildren] {
-    regsub {\$.*$} [[$child getMaster] getName] {} module
-    dict set unit_of [$child getName] $module
+  foreach unit $expected {
+    regsub {^chf_} $unit {u_} instance
+    dict set unit_of $instance $unit
   }
 }
 
 proc unit_of_name { name } {
-  set first [lindex [split $name /] 0]
-  if { [string first / $name] > 0 && [dict exists $::unit_of $first] } {
+  set first [lindex [split $name /.] 0]
+  if { [dict exists $::unit_of $first] } {
     return [dict get $::unit_of $first]
   }
   return $::top

@@ -13,8 +13,8 @@ export DESIGN_NICKNAME = chf_full
 # Hierarchy
 # ============================================================================
 
-# Modules above the platform's keep size stay whole, so every unit reaches
-# timing as its own instance and ABC maps pieces of unit size.
+# Modules above the platform's keep size stay whole, so ABC maps pieces of
+# unit size and every cell path starts with its unit instance for timing.
 export SYNTH_HIERARCHICAL    = 1
 export OPENROAD_HIERARCHICAL = 1
 export CHF_UNITS             = chf_regs chf_epoch chf_mem chf_rayq chf_box chf_xform \
