@@ -158,3 +158,153 @@ The following table gives the findings.
      - High
      - The reservation is picked after that cycle's joins
      - ``make model``, ``proto_c5``
+
+3 Second plan review
+====================
+
+A second review of the plan worked five further cases through it. Each row
+gives the case as it held for the plan, its severity, the fix now in the
+design and the test that covers it.
+
+The following table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Epochs 1 and 2 share atlas slot S. Epoch 2 has no job and epoch 3,
+       which drops S, is committed. Epoch 2 was reported retired while
+       epoch 1 still had rays in flight, so software could rewrite S under
+       them
+     - High
+     - Retirements are reported in sequence order. EPOCH_RETIRED = s means
+       that s and every older epoch have retired
+     - ``retire_order``, ``dv/unit/epoch``
+   * - S2
+     - A position inside a rotated instance's world box but outside its grid
+       took the box bound, 0, as its sample and ended the ray in shadow
+     - High
+     - An outside candidate takes its margin, and every grid must extend at
+       least the margin beyond the surface
+     - ``outside_grid``, ``dv/unit/xform``, ``dv/unit/bcache``
+   * - S3
+     - More misses in one cache set than it has ways. A fill's line was the
+       only victim left, and a retrying miss evicted it before the woken
+       waiters looked it up, so no ray of the set finished
+     - High
+     - A filled line is pinned until every ray that waited on it has looked
+       it up again. A miss that finds every way of its set held waits in a
+       way mask of its own and is woken when a way is given back
+     - ``set_thrash``, ``dv/unit/bcache`` (cases 0 and 1), ``make model``
+   * - S4
+     - MSHRs reserved for rays that were done after an abort were never used
+       or released, so the last full-file waiter of another job hung
+     - High
+     - Did not hold for the design. Issuing a finish pass clears the ray's
+       full-file bit and releases a reservation it carries (rule C1)
+     - ``reserve_done``, ``dv/unit/bcache`` (case 2), ``proto_c1``
+   * - S5
+     - With every ray slot occupied, the first ray of a newly committed epoch
+       waited for a freed slot behind the old job's remaining rays, about
+       34,000 cycles against the 16-cycle target
+     - High
+     - One reserved ray slot per epoch slot for the first ray of each epoch,
+       with the first ray of every fetched job read ahead
+     - ``commit_full``, ``dv/unit/rayq``, ``overlap_commit`` (``make perf``)
+
+4 Review of the architecture changes
+====================================
+
+The changes that the second plan review brought (in-order retirement,
+reserved ray slots, the outside-grid margin and pinned fills) were reviewed
+in the same way, by a reviewer who had only the requirements and the
+specification. Each row gives the failing case against the change as first
+specified, its severity, the fix or the reason for none, and what covers it.
+
+The following table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Epochs 2 to 5 live, a job for epoch 6 posted ahead of a job for epoch
+       2 and a COMMIT held pending. Epochs 3 and 4 were idle but could not
+       retire ahead of epoch 2, epoch 2 waited for its job, which waited
+       behind the job for epoch 6, which waited for the commit
+     - High
+     - A slot is released by its own epoch's conditions and can take a
+       pending commit. Only the EPOCH_RETIRED report waits for older epochs
+     - ``dv/unit/epoch``, ``retire_order``, ``stress``
+   * - A2
+     - Four fetched jobs of the old epoch hold every job slot, so the new
+       epoch's job is not fetched and its first ray cannot be read ahead.
+       The 16-cycle bound does not hold for it
+     - High
+     - None in this release. The specification states the bound only for a
+       job among the four oldest not completed, and the README lists the
+       limit. A descriptor look-ahead beyond the job slots would remove it
+     - Known issue
+   * - A3
+     - With one live epoch, three reserved slots stay empty, so a steady run
+       has at most 253 rays in flight against the 256 of the requirement
+     - Medium
+     - None in this release. Reserved slots placed beyond the 256 general
+       ones would remove it
+     - Known issue, ``make perf`` reports the occupancy
+   * - A4
+     - Two unselected candidates within the blend radius of each other enter
+       the blend as one box floor, so the blended distance exceeds the true
+       one and a ray passes through the fillet between them
+     - Medium
+     - None in this release. The two smallest box bounds of the unselected
+       candidates should both enter the blend
+     - Known issue
+   * - A5
+     - The design document still gave the box bound as the value of an
+       outside lane
+     - Low
+     - Design document corrected
+     - Reading
+   * - A6
+     - In the two-way layout build, a ray that waited for a way on a filled
+       MSHR became one of its pins. It missed again, waited on the same
+       MSHR and never looked the line up, so the pin never ended
+     - High
+     - Only rays that merged on the MSHR's own line are pins. Rays waiting
+       for a way are kept in a separate way mask, woken when a way is given
+       back
+     - ``dv/unit/bcache`` (cases 0 and 1, layout build), ``set_thrash``
+   * - A7
+     - A new epoch's invalidate list named the line of a filled MSHR. The
+       MSHR kept its way and its pins, and a later miss could merge into a
+       fill that never came
+     - High
+     - An invalidate ends the pin of a filled MSHR, which frees it and gives
+       its way back
+     - ``dv/unit/bcache``, ``invalidate_inflight``, ``stress``
+   * - A8
+     - A ray waiting for a way is woken when one is given back, but a new
+       miss on the same set can take the way first, without bound
+     - Medium
+     - None in this release. Every retry follows a way given back to some
+       miss, so the unit makes progress, but one ray can starve
+     - Known issue
+   * - A9
+     - A lane that hit its pinned line but replayed for a bank conflict or a
+       fill beat lost its pin, so the line could be evicted before its
+       replay
+     - Low
+     - None in this release. The replay misses and fills the line again
+     - Known issue
