@@ -293,7 +293,8 @@ The following table gives the findings.
      - High
      - An invalidate ends the pin of a filled MSHR, which frees it and gives
        its way back
-     - ``dv/unit/bcache``, ``invalidate_inflight``, ``stress``
+     - Random invalidates of ``dv/unit/bcache`` and ``stress``. No directed
+       case reaches it by construction
    * - A8
      - A ray waiting for a way is woken when one is given back, but a new
        miss on the same set can take the way first, without bound
