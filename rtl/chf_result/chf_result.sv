@@ -102,6 +102,12 @@ module chf_result
     job_t        job;
   } write_t;
 
+  typedef struct packed {
+    job_t   job;
+    slot_t  slot;
+    epoch_t epoch;
+  } response_t;
+
   typedef enum logic [1:0] {
     STATUS_IDLE    = 2'd0,
     STATUS_REQUEST = 2'd1,
@@ -248,6 +254,8 @@ module chf_result
   logic result_valid;
   logic outstanding_ready;
   logic outstanding_valid;
+  response_t write_sent;
+  response_t response_head;
   job_t response_job;
   logic [$clog2(OUTSTANDING + 1)-1:0] outstanding_count;
   logic slot_free_valid_q;
@@ -255,35 +263,41 @@ module chf_result
   epoch_t slot_free_epoch_q;
 
   // Valid waits for room in the response queue, which only grows on acceptance
-  assign result_valid  = write_valid && outstanding_ready;
+  assign result_valid = write_valid && outstanding_ready;
   assign result_accept = result_valid && wr_req_ready_i[WR_RESULT];
 
+  assign write_sent = '{job: write_head.job, slot: write_head.slot, epoch: write_head.epoch};
+
   chf_fifo #(
-      .T    (job_t),
+      .T    (response_t),
       .DEPTH(OUTSTANDING)
   ) u_response_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (result_accept),
       .in_ready_o (outstanding_ready),
-      .in_data_i  (write_head.job),
+      .in_data_i  (write_sent),
       .out_valid_o(outstanding_valid),
       .out_ready_i(wr_resp_valid_i[WR_RESULT]),
-      .out_data_o (response_job),
+      .out_data_o (response_head),
       .count_o    (outstanding_count)
   );
 
-  // Slot release, registered to keep the memory's ready off the free-list paths
+  assign response_job = response_head.job;
+
+  // Slot release at the write response
+  // The slot and its epoch reference are held until the response, because
+  // the AW and W handshakes only show that the interconnect took the write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_free_valid_q <= 1'b0;
       slot_free_q       <= '0;
       slot_free_epoch_q <= '0;
     end else begin
-      slot_free_valid_q <= result_accept;
-      if (result_accept) begin
-        slot_free_q       <= write_head.slot;
-        slot_free_epoch_q <= write_head.epoch;
+      slot_free_valid_q <= wr_resp_valid_i[WR_RESULT];
+      if (wr_resp_valid_i[WR_RESULT]) begin
+        slot_free_q       <= response_head.slot;
+        slot_free_epoch_q <= response_head.epoch;
       end
     end
   end
@@ -571,6 +585,13 @@ module chf_result
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !wr_resp_valid_i[WR_RESULT] || outstanding_valid)
   else $error("chf_result: result write response without a write outstanding");
+
+  // A slot is released only by its own result write's response
+  a_free_after_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_free_valid_o |-> $past(
+      wr_resp_valid_i[WR_RESULT] && outstanding_valid
+  ))
+  else $error("chf_result: slot %0d released before its write response", slot_free_o);
 
   a_status_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -130,6 +130,8 @@ module tb_result;
 
   typedef struct {
     int job;
+    int slot;
+    int epoch;
     int due;
     bit error;
   } response_t;
@@ -223,10 +225,10 @@ module tb_result;
         fail("statistics not zero in a build without them");
       end
 
-      // Slot release follows each accepted write, in order
+      // Slot release follows each result write response, in order
       if (slot_free_valid) begin
         if (expected_frees.size() == 0) begin
-          fail($sformatf("slot %0d freed without an accepted write", slot_free));
+          fail($sformatf("slot %0d freed before its write response", slot_free));
         end else begin
           expected_free_t expected;
           expected = expected_frees.pop_front();
@@ -243,7 +245,7 @@ module tb_result;
         end
       end
       if (expected_frees.size() > 0 && cycle - expected_frees[0].accepted > FREE_BOUND) begin
-        fail($sformatf("slot %0d not freed after its write", expected_frees[0].slot));
+        fail($sformatf("slot %0d not freed after its write response", expected_frees[0].slot));
         void'(expected_frees.pop_front());
       end
 
@@ -261,9 +263,8 @@ module tb_result;
           if (wr_req[WR_RESULT].data !== expected.data || wr_req[WR_RESULT].strb !== 8'hFF) begin
             fail($sformatf("result write to 0x%08h has wrong data or strobes", address));
           end
-          expected_frees.push_back('{slot: expected.slot, epoch: expected.epoch, accepted: cycle
-                                   });
-          result_responses.push_back('{job: expected.job,
+          result_responses.push_back('{job: expected.job, slot: expected.slot,
+                                     epoch: expected.epoch,
                                      due: cycle + $urandom_range(1, latency_max),
                                      error: $urandom_range(0, 99) < error_percent});
           job_model[expected.job].results_accepted++;
@@ -312,7 +313,8 @@ module tb_result;
           if (expected_code(job) == JOB_WRITE_ERROR) write_errors_seen++;
           if (expected_code(job) == JOB_ABORTED) aborted_seen++;
           job_model[job].status_sent = 1'b1;
-          status_responses.push_back('{job: job, due: cycle + $urandom_range(1, latency_max),
+          status_responses.push_back('{job: job, slot: -1, epoch: -1,
+                                     due: cycle + $urandom_range(1, latency_max),
                                      error: $urandom_range(0, 99) < error_percent});
         end
       end
@@ -341,6 +343,7 @@ module tb_result;
       if (wr_resp_valid[WR_RESULT]) begin
         response_t response;
         response = result_responses.pop_front();
+        expected_frees.push_back('{slot: response.slot, epoch: response.epoch, accepted: cycle});
         job_model[response.job].responses++;
         if (response.error) job_model[response.job].write_error = 1'b1;
       end
