@@ -286,9 +286,12 @@ class chf_env;
   function int epoch_policy(bit [7:0] seq);
     chf_epoch epoch;
     bit [7:0] ahead;
-    epoch = epochs.find(seq);
+    // A number 1 to 127 ahead is a future epoch, also when an older epoch
+    // of the same number exists from before the sequence wrapped
     ahead = seq - epochs.current_seq();
-    if (epoch == null) return (ahead >= 1 && ahead <= 127) ? POLICY_BIND : POLICY_RETIRED;
+    if (ahead >= 1 && ahead <= 127) return POLICY_BIND;
+    epoch = epochs.find(seq);
+    if (epoch == null) return POLICY_RETIRED;
     if (epoch.retired_seen) return POLICY_RETIRED;
     if (epoch.number == epochs.commits) return POLICY_BIND;
     return POLICY_EITHER;
