@@ -238,7 +238,8 @@ The top ``CFG.epoch_slots`` ray slots are reserved, one per epoch slot (slot
 first ray admitted under each epoch that occupies its epoch slot, so a new
 epoch never waits for a general slot to be freed. A freed reserved slot does
 not enter the free queue. It is free again before its epoch slot can be
-reused, because the epoch retires only after that ray's ``slot_free``. The
+reused, because the epoch slot is released only after that ray's
+``slot_free``. The
 other slots are general and are handed out from the free queue.
 
 A slot is free, ready, in flight, parked or done. The scheduler picks one
@@ -295,8 +296,9 @@ and the record written to the slot are the same for either source.
 
 ``chf_result`` keeps the admission record and the result of each slot and a
 done queue as deep as the number of slots. It writes each result as one
-8-byte write at result array + 8 * index. When the write is accepted it
-reports ``slot_free`` with the slot and its epoch slot, which frees the slot
+8-byte write at result array + 8 * index. When the write's response has
+returned it reports ``slot_free`` with the slot and its epoch slot, in the
+order of the responses, which frees the slot
 in ``chf_rayq``, clears it from every waiter mask in ``chf_bcache`` and drops
 its reference in ``chf_epoch``. A job completes in job-slot order once its
 ``job_admitted`` has arrived, all its admitted rays' results are written and
@@ -335,10 +337,13 @@ its reference when that epoch is committed and it binds). At each commit,
 every older live slot that is not yet superseded is marked superseded and
 records how many ring entries were posted but not yet fetched (RING_TAIL
 minus the fetch pointer, modulo the ring size). ``job_fetched`` pulses count
-that number down. A superseded slot retires when that number and its
-reference count are both zero and its epoch is the successor of the last
-retired one (``retire_seq_o`` + 1), which keeps retirement in sequence order
-with one compare per slot.
+that number down. A superseded slot is released when that number and its
+reference count are both zero and no lookup that hits it is binding a job in
+that cycle. The retirement report is separate. It names the successor of the
+last retired epoch (``retire_seq_o`` + 1) once that epoch has been committed
+and no slot holds it, which keeps the reports in sequence order with one
+compare per slot. A commit waits while the newest epoch is 127 ahead of the
+last retired one, so that the compare never meets an aliased number.
 
 7 Brick cache
 =============

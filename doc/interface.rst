@@ -201,7 +201,8 @@ An epoch's slot is released when all of these hold: a later epoch has been
 committed, every job posted before that later COMMIT (every ring entry below
 RING_TAIL at the time of the COMMIT) has been fetched, no fetched job bound
 to it is still admitting rays, and every ray admitted under it has had its
-result accepted by the memory. From then on the unit issues no further read
+result accepted by the memory, which is when the result write's response
+has returned. From then on the unit issues no further read
 of that epoch's indirection table or of a brick through it, apart from brick
 and indirection fills already in flight, and the slot can take a new epoch.
 A job fetched later that names the epoch fails as for a retired epoch.
