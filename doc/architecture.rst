@@ -342,7 +342,7 @@ reference count are both zero and no lookup that hits it is binding a job in
 that cycle. The retirement report is separate. It names the successor of the
 last retired epoch (``retire_seq_o`` + 1) once that epoch has been committed
 and no slot holds it, which keeps the reports in sequence order with one
-compare per slot. A commit waits while the newest epoch is 127 ahead of the
+compare per slot. A commit waits while the newest epoch is 128 ahead of the
 last retired one, so that the compare never meets an aliased number.
 
 7 Brick cache
