@@ -316,6 +316,8 @@ class chf_env;
     wait_ring_space();
     job.ring_index = ring.tail;
     job.policy     = (policy >= 0) ? policy : epoch_policy(job.seq);
+    if (8'(job.seq - epochs.current_seq()) inside {[8'd1 : 8'd127]})
+      job.future_number = epochs.commits + int'(8'(job.seq - epochs.current_seq()));
     job.desc_error = mem.read_fails(ring.entry_address(job.ring_index), 32);
     job.post_cycle = tb.cycle;
     ring.write_descriptor(job, rng);

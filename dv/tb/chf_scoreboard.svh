@@ -78,6 +78,7 @@ class chf_job;
   bit                   desc_error;
   longint               post_cycle;
   chf_epoch             epoch;
+  int                   future_number;
 
   bit            [63:0] results[int];
   longint               result_w[int];
@@ -104,6 +105,7 @@ class chf_job;
     status_seen     = 0;
     completed       = 0;
     epoch           = null;
+    future_number   = 0;
     tag             = 0;
   endfunction
 
@@ -256,11 +258,23 @@ class chf_scoreboard extends chf_axi_observer;
     return null;
   endfunction
 
+  // A job posted for a future epoch binds to that commit, not to an older
+  // epoch of the same number from before the sequence wrapped
+  function bit resolve_epoch(chf_job job);
+    if (job.epoch != null) return 1;
+    if (job.future_number > 0) begin
+      foreach (epoch_log.epochs[e])
+      if (epoch_log.epochs[e].number == job.future_number) job.epoch = epoch_log.epochs[e];
+    end else begin
+      job.epoch = epoch_log.find(job.seq);
+    end
+    return job.epoch != null;
+  endfunction
+
   // Prediction under the epoch bound at the first result
   function chf_ray_result predict(chf_job job, int index);
     if (job.predicted.exists(index)) return job.predicted[index];
-    if (job.epoch == null) job.epoch = epoch_log.find(job.seq);
-    if (job.epoch == null) return null;
+    if (!resolve_epoch(job)) return null;
     job.predicted[index] =
         model.predict(job.epoch, job.ray_address(index), job.list_address(index));
     return job.predicted[index];
@@ -580,6 +594,7 @@ class chf_scoreboard extends chf_axi_observer;
       if (job.seq != seq || job.policy != POLICY_BIND || job.desc_error || job.abort_mode != ABORT_NONE)
         continue;
       if (job.epoch != null && job.epoch != epoch) continue;
+      if (job.future_number > 0 && job.future_number != epoch.number) continue;
       if (job.post_cycle > epoch.commit_cycle && epoch_log.epochs.size() > 0) begin
         // Posted after its own commit: counts only if posted before the next one
         chf_epoch later;
@@ -624,8 +639,7 @@ class chf_scoreboard extends chf_axi_observer;
       chf_job job;
       job = open_jobs[j];
       if (job.policy == POLICY_RETIRED || job.desc_error) continue;
-      if (job.epoch == null) job.epoch = epoch_log.find(job.seq);
-      if (job.epoch == null) continue;
+      if (!resolve_epoch(job)) continue;
       for (int i = 0; i < int'(job.count); i++) void'(predict(job, i));
     end
   endfunction
