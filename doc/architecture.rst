@@ -225,10 +225,13 @@ it would exceed the 4,096-bit limit on inferred memories.
 
 The step loop latency is the number of cycles from the pick of a ray slot in
 ``chf_rayq`` to that slot's write-back from ``chf_cone``, for a step of one
-pass that finds the pass FIFO empty. It was measured in simulation at 100
-cycles in the full build and 93 in the stripped build, which has no blend
-stage in ``chf_fold``. Of these, 46 are in ``chf_cone``. A second pass or a
-wait in the pass FIFO adds to it.
+pass that finds the pass FIFO empty. It is 105 cycles in the full build and
+98 in the stripped build, which has no blend stage in ``chf_fold``. Of these,
+46 are in ``chf_cone``. The figure was measured in simulation with a
+temporary monitor at 100 and 93 cycles, before the box, transform and
+trilinear stages of section 3.7 gained five cycles between them, and has
+not been measured since. A second pass or a wait in the pass FIFO adds to
+it.
 
 4 Ray slots
 ===========
