@@ -432,6 +432,45 @@ aborted job leaves the mask with its finish pass and is never granted a
 reservation afterwards. Freeing a slot clears its bits in every mask and
 drops its reservation.
 
+7.5 Banks
+---------
+
+``chf_bcache_banks`` holds the brick lines in the eight parity banks. Each
+bank has one sub-bank per way, and each sub-bank is two ``chf_ram_sp``
+copies of 128 x 64 bits that take the same writes, so it can serve two
+entries in one cycle. Rows are placed in sub-banks by the rule of the
+interface specification, section 9, which rotates the way by the row and by
+the set. The rotation by row spreads the rows of one brick over the
+sub-banks. The rotation by set keeps the lines of neighbouring sets, which
+take the lowest empty way when they are filled, from stacking in one
+sub-bank.
+
+In each bank the lanes are placed in lane order. The first served lane that
+needs an entry of a sub-bank reads it from copy 0, the first that needs a
+second entry reads copy 1, and later lanes on either entry share the read.
+A lane that would need a third entry of a sub-bank in any bank is not
+served, and it replays with the rest of the pass group's pending lanes.
+
+A fill beat writes one entry in both copies of four sub-banks, one in each
+bank of its half. It takes the first cycle in which no lane at the bank
+stage reads any of them, or the next cycle if it has already waited one, and
+then the lanes that read them replay. A lookup that compared against a
+victim's old tag reads the banks no later than the cycle of the first beat.
+Such a read either touches other sub-banks than the beat, or holds the beat
+off, so it always returns the old line.
+
+The following table gives the bank macros of each build, all of them
+``fakeram7_128x64`` as chosen by ``chf_ram_sp``. The area is the macro
+outline of 16.72 by 21.60 um, without halo.
+
+======== ==== ====== ================
+Build    Ways Macros Area (um^2)
+======== ==== ====== ================
+full     8    128    46,228
+stripped 8    128    46,228
+layout   2    32     11,557
+======== ==== ====== ================
+
 8 Memory ports
 ==============
 

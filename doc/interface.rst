@@ -713,10 +713,12 @@ testbench must accept either.
 =============================================== =================================================
 Meeting                                         Outcome
 =============================================== =================================================
-Two lanes of one pass on one brick              Both are served. Same row of a sub-bank is one
-                                                read
-Two lanes on different rows of one sub-bank     The higher-numbered lane replays. Results are
-                                                unchanged
+Lanes of one pass on one entry of a sub-bank    Served by one read
+Lanes of one pass on different entries of one   Two entries are read, taken in lane order. A
+sub-bank                                        lane that needs a third entry in any bank
+                                                replays. Results are unchanged
+Fill beat and lanes on a sub-bank that it       The beat yields for at most one cycle, then
+writes                                          writes, and those lanes replay
 Two lanes missing on two bricks in one cycle    One MSHR is allocated, the other lane replays
 Lookup in the cycle a fill ends                 The lookup sees the line valid (a hit), or, if
                                                 it merged, the ray is woken in the same cycle
@@ -760,3 +762,11 @@ Two epochs ready to retire in one cycle         Reported one cycle apart, older 
 Slot released behind an older live epoch        The slot can take a new epoch, and the
                                                 retirement is reported after the older one's
 =============================================== =================================================
+
+Each parity bank of the brick cache (section 4.7) has one sub-bank per way,
+and every sub-bank serves two entries per cycle. Row r of the line of set s
+in way w is entry (s, r) of sub-bank (w + r + s) mod W of its bank, where W
+is the way count (CONFIG) and s is the brick's slot modulo the set count
+(16). Lanes are placed in lane order, and a lane that replays takes no entry.
+Fill beat n of a line writes entry (s, n & 7) of one sub-bank in each of the
+banks 4 * (n >> 3) to 4 * (n >> 3) + 3.

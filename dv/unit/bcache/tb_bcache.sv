@@ -681,6 +681,114 @@ module tb_bcache;
   end
 
   // ==========================================================================
+  // Sub-bank rule
+  // ==========================================================================
+
+  // Served lanes and fill slot at the bank stage, placed by the ordering rule
+  // of the specification: two entries per sub-bank, taken in lane order
+  localparam int WAYS = CFG.cache_ways;
+  localparam int BANKS = 8;
+  localparam int ENTRIES_PER_SUB_BANK = 2;
+
+  int cover_third_entry;
+
+  function automatic int sub_bank_of(int way, int set, int row);
+    return (way + row + set) % WAYS;
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      begin
+        logic [LANES-1:0] read;
+        logic [LANES-1:0] on_fill;
+        logic [LANES-1:0] expect_served;
+        bit               expect_write;
+        bit               crowded;
+        int               fill_sub_bank;
+        int               held_count    [BANKS][WAYS];
+        int               held          [BANKS][WAYS] [ENTRIES_PER_SUB_BANK];
+
+        read = dut.u_brick.u_banks.read_i;
+        fill_sub_bank = sub_bank_of(
+            int'(dut.u_brick.u_banks.fill_way_i),
+            int'(dut.u_brick.u_banks.fill_set_i),
+            int'(dut.u_brick.u_banks.fill_beat_i[2:0])
+        );
+        for (int l = 0; l < LANES; l++) begin
+          on_fill[l] = 1'b0;
+          for (int b = 0; b < BANKS; b++) begin
+            if (read[l] && b / 4 == int'(dut.u_brick.u_banks.fill_beat_i[3]) && sub_bank_of(
+                    int'(dut.u_brick.u_banks.way_i[l]),
+                    int'(dut.u_brick.u_banks.set_i[l]),
+                    int'(dut.u_brick.u_banks.row_i[l][b])
+                ) == fill_sub_bank) begin
+              on_fill[l] = 1'b1;
+            end
+          end
+        end
+        expect_write = dut.u_brick.u_banks.fill_i && (dut.u_brick.u_banks.fill_force_i || on_fill == '0);
+        if (expect_write != dut.u_brick.u_banks.fill_write_o) begin
+          fail($sformatf(
+               "fill write %0d, expected %0d", dut.u_brick.u_banks.fill_write_o, expect_write));
+        end
+
+        for (int b = 0; b < BANKS; b++) for (int w = 0; w < WAYS; w++) held_count[b][w] = 0;
+        for (int l = 0; l < LANES; l++) begin
+          expect_served[l] = read[l] && !(expect_write && on_fill[l]);
+          crowded = 1'b0;
+          for (int b = 0; b < BANKS; b++) begin
+            int sub_bank;
+            int entry;
+            bit found;
+            sub_bank = sub_bank_of(
+                int'(dut.u_brick.u_banks.way_i[l]),
+                int'(dut.u_brick.u_banks.set_i[l]),
+                int'(dut.u_brick.u_banks.row_i[l][b])
+            );
+            entry = 8 * int'(dut.u_brick.u_banks.set_i[l]) + int'(dut.u_brick.u_banks.row_i[l][b]);
+            found = 1'b0;
+            for (int e = 0; e < held_count[b][sub_bank]; e++) begin
+              if (held[b][sub_bank][e] == entry) found = 1'b1;
+            end
+            if (!found && held_count[b][sub_bank] == ENTRIES_PER_SUB_BANK) crowded = 1'b1;
+          end
+          if (expect_served[l] && crowded) begin
+            expect_served[l] = 1'b0;
+            cover_third_entry++;
+          end
+          if (expect_served[l]) begin
+            for (int b = 0; b < BANKS; b++) begin
+              int sub_bank;
+              int entry;
+              bit found;
+              sub_bank = sub_bank_of(
+                  int'(dut.u_brick.u_banks.way_i[l]),
+                  int'(dut.u_brick.u_banks.set_i[l]),
+                  int'(dut.u_brick.u_banks.row_i[l][b])
+              );
+              entry = 8 * int'(dut.u_brick.u_banks.set_i[l]) + int'(dut.u_brick.u_banks.row_i[l][b]);
+              found = 1'b0;
+              for (int e = 0; e < held_count[b][sub_bank]; e++) begin
+                if (held[b][sub_bank][e] == entry) found = 1'b1;
+              end
+              if (!found) begin
+                held[b][sub_bank][held_count[b][sub_bank]] = entry;
+                held_count[b][sub_bank]++;
+              end
+            end
+          end
+        end
+        if (expect_served != dut.u_brick.u_banks.served_o) begin
+          fail($sformatf(
+               "bank lanes served %b, expected %b", dut.u_brick.u_banks.served_o, expect_served));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Cycle model
   // ==========================================================================
 
@@ -792,6 +900,7 @@ module tb_bcache;
     cover_free_waiter = 0;
     cover_forced_fill = 0;
     cover_bank_conflict = 0;
+    cover_third_entry = 0;
     cover_bypass = 0;
     cover_wake_return = 0;
     cover_line_steal = 0;
@@ -1270,7 +1379,8 @@ module tb_bcache;
              cover_wake_return, cover_line_steal, cover_poison_beat, cover_release);
     $display("cover: lookup at free %0d, set held %0d, join at free %0d, free full waiter %0d",
              cover_freeing_lookup, cover_set_held, cover_join_at_free, cover_free_full_waiter);
-    $display("cover: fresh MSHR beside a poisoned one %0d", cover_fresh_beside_poisoned);
+    $display("cover: fresh MSHR beside a poisoned one %0d, third entry of a sub-bank %0d",
+             cover_fresh_beside_poisoned, cover_third_entry);
     if (cover_four_misses == 0) fail("not covered: four lanes missing on four bricks");
     if (cover_freeing_lookup == 0) fail("not covered: lookup in an MSHR freeing cycle");
     if (cover_freeing_merge == 0) fail("not covered: merge in an MSHR freeing cycle");
@@ -1286,6 +1396,7 @@ module tb_bcache;
     if (cover_free_waiter == 0) fail("not covered: slot free with waiter bits");
     if (cover_forced_fill == 0) fail("not covered: forced fill write");
     if (cover_bank_conflict == 0) fail("not covered: bank conflict");
+    if (cover_third_entry == 0) fail("not covered: third entry of a sub-bank");
     if (cover_bypass == 0) fail("not covered: previous-cycle allocation bypass");
     if (cover_release == 0) fail("not covered: unused reservation released");
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
