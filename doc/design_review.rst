@@ -89,9 +89,12 @@ The following table gives the findings.
      - The step rate did not close at four ways (about 0.71 to 0.75 steps
        per cycle)
      - High
-     - Eight ways, one 128 x 64 sub-bank per way and parity bank. Fill beats
-       wait for an idle way, with a bounded wait
-     - ``perf`` (``make perf``), ``split_replay``
+     - Eight ways and eight 128 x 64 sub-banks per parity bank. Each
+       sub-bank is kept in two copies, so two lanes can read different rows
+       of it, and the rows of a line are rotated across the sub-banks. Fill
+       beats wait, at most one cycle, for the sub-banks they write
+     - ``perf`` and ``overlap_perf`` (``make perf``), ``split_replay``,
+       ``dv/unit/bcache``
    * - R10
      - Waking every full-file waiter, and flushing the indirection cache at
        each commit, stalled steps for hundreds of cycles

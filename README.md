@@ -21,14 +21,18 @@ never drains the unit.
 
 ## Features
 
-- 256 ray slots, up to 8 candidate instances per ray, eight box-bound lanes
-  and four trilinear sampler lanes, one pass per cycle.
+- 256 ray slots, four of them reserved for the first ray of each epoch, up
+  to 8 candidate instances per ray, eight box-bound lanes and four trilinear
+  sampler lanes, one pass per cycle.
 - 64 KB brick cache in eight parity banks of eight ways, 16 MSHRs with merged
-  secondary misses, hit-under-miss, reservations for rays that find the MSHR
-  file full, and error lines for failed fills.
+  secondary misses, hit-under-miss, filled lines pinned until their waiters
+  have looked them up, reservations for rays that find the MSHR file full,
+  and error lines for failed fills.
 - Four live scene epochs with reference counts, commit by copy tokens that
   flow through the pipeline, per-epoch invalidate lists and an indirection
-  range invalidate, retirement report and job abort.
+  range invalidate, retirement reports in sequence order and job abort. The
+  first ray of a job waiting for a new epoch is read ahead, so it is
+  admitted a few cycles after the COMMIT.
 - AXI4-Lite register slave, 256-bit AXI4 master with 32 reads outstanding,
   completion interrupt.
 - One configuration struct (`chf_pkg::chf_cfg_t`). The full build has smooth
@@ -57,15 +61,18 @@ make ci
 
 which runs `make lint` (Verilator `-Wall` and slang on the full and stripped
 builds), `make test` (every unit test and the top-level suite on both builds,
-closing with a line `N passed, N failed`) and `make elab` (Yosys through
-read_slang: no latch, combinational loop, undriven or multiply driven net).
-`.ci/run` installs what it needs and runs the same command.
+eight seeds of the scene-change stress test among them, closing with a line
+`N passed, N failed`) and `make elab` (Yosys through read_slang: no latch,
+combinational loop, undriven or multiply driven net). `.ci/run` installs what
+it needs and runs the same command.
 
 Other targets: `make top TEST=<name> SEED=<n> BUILD=<build>` runs one
-top-level test, `make perf` the long performance runs, `make model` the
-Murphi models (needs the Debian package rumur), `make synth-unit UNIT=<unit>`
-one unit through ASAP7 synthesis and timing, `make synth` and `make pnr` the
-full design and the layout build.
+top-level test, `make perf` the long performance runs, `make soak` sixteen
+long seeds of the stress test, `make model` the Murphi models (needs the
+Debian package rumur), `make synth-unit UNIT=<unit>` one unit through ASAP7
+synthesis and timing, `make synth` and `make pnr` the full design and the
+layout build. Synthesis keeps the unit hierarchy and reports the worst path
+of every unit.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, Python 3 with
 NumPy, and for the flow targets OpenROAD with the ASAP7 platform.
@@ -77,59 +84,73 @@ that produced it.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Ray-steps per cycle, 256 rays in flight, 8-candidate lists, 200-cycle memory latency | at least 0.8 | 1.00 (256 rays in flight, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf` |
-| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.81, 1.10 passes per step, 0.10 replays per step | `make perf`, test `scene` with `+measure` |
-| First new-epoch ray admitted after a commit | at most 16 cycles | 4 cycles | `make perf`, test `commit_perf` |
-| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 of steady state | `make perf`, test `commit_perf` |
-| Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seed 4 |
-| Results equal to the bit-exact models | every ray | every ray of every baked scene | `make test` |
-| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis | not negative | +386 ps (chf_cone) to +1,474 ps (chf_regs), ten units | `make synth-unit UNIT=<unit>` |
-
+| Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8 | 1.00 (252 rays in flight, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf` |
+| Same, on `overlap.scene`, where a typical step selects two to four candidates, steady window | at least 0.8 | 0.575, missed (252 slots occupied, hit rate 1.00, 1.74 passes per step, 0.96 lanes per step replayed for sub-bank conflicts) | `make perf`, test `overlap_perf` |
+| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.83, 1.07 passes per step, 0.07 replays per step, hit rate 0.99 | `make perf`, test `scene` with `+measure` |
+| First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) | `make perf`, test `commit_perf` |
+| Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4) | `make perf`, test `overlap_commit` |
+| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.984 under the overlap load (`overlap_commit`) | `make perf` |
+| Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.56% of 4,096 rays (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off); 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
+| Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
+| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +397 ps (chf_cone) to +1,452 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +898, chf_rayq +862, chf_epoch +1,064, chf_mem +1,075, chf_result +1,174; chf_fold not rerun | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
+@@SYNTHROW@@
 Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
-about nine minutes on eight cores from a clean clone. The Murphi models
-pass `make model` in about three minutes.
+@@CITIME@@ on eight cores from a clean clone. The Murphi models pass
+`make model` in about four minutes.
 
 ## Known issues
 
 Each line is a missed target, a check not yet run, or a known weakness.
 
-- `make pnr` has not been run, and `make synth` on the full-size design did
-  not finish within 30 minutes. Both also stop at the flow's limit on inferred
-  memories, because the pass FIFO of `chf_box` (32 x 643 bits) and one delay
-  line of `chf_cone` (29 x 164 bits) are flop arrays over 4,096 bits. The
-  unit timing figures above were taken with that limit raised for those two
-  units. chf_bcache has not been timed. The netlist reset check in Icarus has
-  not been run.
+- The step rate misses its target on a scene whose instances overlap
+  (`overlap.scene`, two to four candidates selected in a typical step):
+  0.575 ray-steps per cycle against 0.8, with a hit rate of 1.00 and 252
+  slots occupied (`make perf`, test `overlap_perf`). Two lanes of one pass
+  that need different rows of one sub-bank conflict, and the second
+  replays, so a step takes 1.74 passes on average. The `perf` test, which
+  selects at most one candidate per step, reaches 1.00.
+- Four of the 256 ray slots are reserved, one per epoch slot, for the first
+  ray of each epoch. A run with one live epoch therefore holds at most 253
+  rays, against the 256 of the step-rate target's condition.
+- The 16-cycle admission bound after a commit holds only for a job that is
+  among the four oldest jobs not completed and whose first ray has been read
+  ahead. A job further back in the ring waits until it is fetched.
+- With smooth blending, unselected candidates enter the blend as one box
+  floor, so two unselected instances within the blend radius of each other
+  give a step distance above the true blended one, and a ray can pass
+  through the fillet between them.
+- A ray waiting for a cache way can lose the way to a new miss on the same
+  set any number of times, so one ray can starve while the unit makes
+  progress. A lane that hit its pinned line but replayed for a bank conflict
+  or a fill beat loses the pin.
+- The testbench's scene builder gives instances a margin wider than their
+  grid's clearance around the geometry, which the specification no longer
+  allows. Results stay defined and are checked bit for bit, but such scenes
+  do not show the rendering that a legal scene would. The baked scenes
+  obey the rule except the deliberately tight capsule of the shapes cases.
+- `make synth` keeps the hierarchy and takes @@SYNTH_TIME@@. The flat flow
+  spent most of its time in an optimisation pass that removed a constant
+  bit of the cone's d·d delay line one stage per pass, and in ABC on the
+  waiter masks, the pass FIFO and the register file's staging bank.
+- `make pnr` has not been run. The netlist reset check in Icarus has not
+  been run.
 - Coverage, formal (SymbiYosys) and mutant targets are not yet part of the
   build. Assertions sit inside `ifndef SYNTHESIS`, which read_slang defines,
   so a formal flow needs its own guard for the one-expression properties.
-- The step loop from pick to write-back is 114 cycles against the plan's
-  budget of about 60, 60 of them in chf_cone (reciprocal, square root and
-  aperture quotient in series). At 256 rays this costs no throughput, but it
-  limits the 64-ray layout build to about 0.55 steps per cycle.
-- The `perf` test's scene selects at most one candidate per step, so it does
-  not exercise two-pass steps or bank conflicts. The baked `perf.scene` does
-  and is reported above as a whole-run figure. The hit-rate figure can read
-  slightly above 1, because the counters are read one register at a time.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
-  4 LSB (96.9%). These are rays near the y and h rule's discontinuity at
-  d = 2 d_prev, which the specification fixes.
-- The pass FIFO is 20.6 kbit of flops, because it takes two pushes and a
-  first-word fall-through pop per cycle.
-- The copy-token record path from the pass stage through the staging-bank
-  select in chf_epoch into the slot-table write is combinational across two
-  units and has not been timed at the top level.
-- The trilinear x and y interpolations each sum two narrow products in one
-  stage.
+  4 LSB (96.9%). The two models part at t of about 0.1, with d / (2 d_prev)
+  between 0.32 and 0.49, through a small difference in d, not at the y and h
+  rule's discontinuity.
 - No test has reached 32 reads outstanding (cover `c_reads_full`, 21 seen),
   and an abort in the cycle in which a job closes its admission is not
   reached by any test.
 - The directed tests of the protocol model cases (`proto_c1` to `proto_c5`)
-  have only been run against the fixed design. Cache states such as a
-  reservation held by a freed slot are not visible at the ports, so those
-  tests check the consequence (every ray finishes, every MSHR is used again).
+  have only been run against the fixed design. The pipeline model does not
+  include pinned lines.
 - chf_bcache meets three rules of the protocol models in a delayed form: a
   freed or released MSHR is reserved for a full-file waiter one to two cycles
   later from a registered pick (no ray without a reservation may allocate
   meanwhile), and a pass group issued before a grant can use the
   reservation. The models were not rerun with that timing.
+- The 64-ray layout build's step rate has not been measured since the loop
+  was shortened.
