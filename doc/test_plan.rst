@@ -688,12 +688,8 @@ reading below.
 9 Status
 ========
 
-Every test of ``tests.list`` and ``perf.list`` apart from those of sections
-3.5 and 3.6 and ``overlap_commit`` was run against the current top level of
-the full and the stripped build, and every one passes, as do further seeds
-of ``random``, ``backpressure``, ``reset_traffic``, ``abort_running`` and
-``commit_in_flight``. The top-level runs take one to
-two minutes on eight cores for both builds, after the compiles. The
+Every test of ``tests.list`` was run by ``make test`` against the current
+top level of the full and the stripped build, and every one passes. The
 following table gives the measurements of ``perf.list`` in the full build,
 taken by ``make perf``.
 
@@ -703,47 +699,37 @@ Metric                      Value
 steps_per_cycle             1.00
 passes_per_step             1.00
 hit_rate                    1.00
-steps_per_ray               27.5
-rays_in_flight              256
+rays_in_flight              252
 commit_wait                 4
 commit_wait_loaded          4
-commit_throughput_ratio     1.00
+commit_throughput_ratio     0.996
 =========================== ===========
 
 The following table gives the measurements of ``overlap_perf`` and
-``overlap_commit`` in the full build, taken by ``make perf``. The step rate
-misses its target. Every pass issues in its own cycle and the unit issues
-one pass per cycle, so the rate is the inverse of the passes per step, and
-0.76 of the 1.79 passes per step are replays of lanes that met a sub-bank
-conflict. The window has no miss, no fill and no full MSHR file.
+``overlap_commit`` in the full build, taken by ``make perf``. Every pass
+issues in its own cycle and the unit issues one pass per cycle, so the rate
+is the inverse of the passes per step. The window has no miss, no fill and
+no full MSHR file.
 
 =================================== ===========
 Metric                              Value
 =================================== ===========
-steps_per_cycle (counters)          0.558
-steps_per_cycle (probe)             0.558
-selected candidates 2 to 4          82.6%
+steps_per_cycle (counters)          0.916
+steps_per_cycle (probe)             0.916
 selected candidates 5 or more       3.0%
-passes per step 1, 2, 3, 4          41.8%, 39.8%, 15.9%, 2.6%
-replay groups per step 0, 1, 2, 3   42.1%, 41.6%, 14.5%, 1.9%
-replayed lanes per step, sub-bank   1.04
-replayed lanes per step, other      0
+passes per step                     1.09
+replay groups per step              0.062
+replayed lanes per step, sub-bank   0.063
 hit_rate (1 - MISSES / LOOKUPS)     1.000
-served_rate (HITS / LOOKUPS)        0.728
-slots occupied, mean and minimum    255.9, 253
-commit_latency                      45,283 cycles
-commit_wait                         45,281
-commit_throughput_ratio             0.991
+served_rate (HITS / LOOKUPS)        0.978
+slots occupied, mean                251.8
+commit_latency                      6 cycles
+commit_wait                         4
+commit_throughput_ratio             0.989
 =================================== ===========
 
-The commit latency misses the bound of section 5.1 of the interface
-specification, so ``overlap_commit`` fails. Every slot was busy at the
-commit, and the first ray of the new epoch was admitted only after the
-remaining rays of the two older jobs. The waiting job's descriptor was read
-40,841 cycles before the commit, but its first ray record and list only
-43,632 cycles after it, so the unit neither reads them ahead nor holds a
-reserved slot. The probe sees the slot taken 2 cycles after the COMMIT
-write's response, and COMMIT_WAIT counts from there.
+The probe sees the epoch slot taken 2 cycles after the COMMIT write's
+response, and COMMIT_WAIT counts from there.
 
 The baked cases ``perf``, ``shapes_small``, ``shapes_blend``,
 ``visibility``, ``overlap``, ``mixed`` and ``mixed_blend`` agree with the

@@ -24,7 +24,8 @@ never drains the unit.
 - 256 ray slots, four of them reserved for the first ray of each epoch, up
   to 8 candidate instances per ray, eight box-bound lanes and four trilinear
   sampler lanes, one pass per cycle.
-- 64 KB brick cache in eight parity banks of eight ways, 16 MSHRs with merged
+- 64 KB brick cache in eight parity banks of eight ways, each sub-bank kept
+  in two copies so that two lanes can read it at once, 16 MSHRs with merged
   secondary misses, hit-under-miss, filled lines pinned until their waiters
   have looked them up, reservations for rays that find the MSHR file full,
   and error lines for failed fills.
@@ -85,15 +86,14 @@ that produced it.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8 | 1.00 (252 rays in flight, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf` |
-| Same, on `overlap.scene`, where a typical step selects two to four candidates, steady window | at least 0.8 | 0.575, missed (252 slots occupied, hit rate 1.00, 1.74 passes per step, 0.96 lanes per step replayed for sub-bank conflicts) | `make perf`, test `overlap_perf` |
-| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.83, 1.07 passes per step, 0.07 replays per step, hit rate 0.99 | `make perf`, test `scene` with `+measure` |
+| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3% select five or more, steady window | at least 0.8 | 0.916 (252 slots occupied, hit rate 1.00, 1.09 passes per step, 0.06 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf` |
+| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.87, 1.01 passes per step, 0.01 replays per step, hit rate 0.99 | `make perf`, test `scene` with `+measure` |
 | First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) | `make perf`, test `commit_perf` |
 | Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4) | `make perf`, test `overlap_commit` |
-| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.984 under the overlap load (`overlap_commit`) | `make perf` |
+| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.989 under the overlap load (`overlap_commit`) | `make perf` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.56% of 4,096 rays (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off); 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
-| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +397 ps (chf_cone) to +1,452 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +898, chf_rayq +862, chf_epoch +1,064, chf_mem +1,075, chf_result +1,174; chf_fold not rerun | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
-@@SYNTHROW@@
+| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +296 ps (chf_bcache) to +1,452 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +296, chf_rayq +862, chf_epoch +1,064, chf_mem +1,075, chf_result +1,174; chf_fold not rerun | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
 Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
 @@CITIME@@ on eight cores from a clean clone. The Murphi models pass
 `make model` in about four minutes.
@@ -102,13 +102,11 @@ Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
 
 Each line is a missed target, a check not yet run, or a known weakness.
 
-- The step rate misses its target on a scene whose instances overlap
-  (`overlap.scene`, two to four candidates selected in a typical step):
-  0.575 ray-steps per cycle against 0.8, with a hit rate of 1.00 and 252
-  slots occupied (`make perf`, test `overlap_perf`). Two lanes of one pass
-  that need different rows of one sub-bank conflict, and the second
-  replays, so a step takes 1.74 passes on average. The `perf` test, which
-  selects at most one candidate per step, reaches 1.00.
+- The two-copy sub-banks and their rotated row mapping change the cache
+  architecture and have not had the review that the plan had. The pipeline
+  model and rule 10 of the protocol models document still describe fill
+  beats that wait for an idle way, and the models were not rerun. The copies
+  double the bank macros (128 in the full build, 32 in the layout build).
 - Four of the 256 ray slots are reserved, one per epoch slot, for the first
   ray of each epoch. A run with one live epoch therefore holds at most 253
   rays, against the 256 of the step-rate target's condition.
@@ -128,10 +126,16 @@ Each line is a missed target, a check not yet run, or a known weakness.
   allows. Results stay defined and are checked bit for bit, but such scenes
   do not show the rendering that a legal scene would. The baked scenes
   obey the rule except the deliberately tight capsule of the shapes cases.
-- `make synth` keeps the hierarchy and takes @@SYNTH_TIME@@. The flat flow
-  spent most of its time in an optimisation pass that removed a constant
-  bit of the cone's d·d delay line one stage per pass, and in ABC on the
-  waiter masks, the pass FIFO and the register file's staging bank.
+- `make synth` on the full-size design has not finished at the default
+  memory limit. With the hierarchy kept and the limit raised, an earlier
+  tree took 90 minutes (843,743 cells, 173,413 µm², 106 macros, worst setup
+  slack +350 ps) against an aim of well under an hour. The time goes to an
+  optimisation pass that, in a flat run, removes a constant bit of the
+  cone's d·d delay line one stage per pass, and to ABC on the waiter masks,
+  the pass FIFO and the register file's staging bank, which is 8,192 flops
+  read through a 256-way select.
+- The per-unit timing figures above were taken on each unit's tree before
+  the final merge, and chf_fold was not rerun.
 - `make pnr` has not been run. The netlist reset check in Icarus has not
   been run.
 - Coverage, formal (SymbiYosys) and mutant targets are not yet part of the
