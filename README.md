@@ -95,7 +95,7 @@ that produced it.
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
 | Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +296 ps (chf_bcache) to +1,452 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +296, chf_rayq +862, chf_epoch +1,064, chf_mem +1,075, chf_result +1,174; chf_fold not rerun | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
 Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
-@@CITIME@@ on eight cores from a clean clone. The Murphi models pass
+about twelve minutes on eight cores from a clean clone. The Murphi models pass
 `make model` in about four minutes.
 
 ## Known issues
