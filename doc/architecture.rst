@@ -329,8 +329,10 @@ cannot change while tokens are in flight, so reading it by index is safe.
 
 The slot tables are ``chf_epoch_table`` instances placed beside the lanes
 that read them, one per lane, each a single-port RAM of
-``epoch_slots * instances`` entries. Every table access, read or write, is
-made two cycles after its record enters the unit. A token therefore occupies
+``epoch_slots * instances`` entries. ``chf_epoch_tables`` holds one unit's
+tables with their two access stages, and both ``chf_box`` and ``chf_xform``
+use it. Every table access, read or write, is made two cycles after its
+record enters the unit. A token therefore occupies
 the pass slot in which it writes, so no lane reads a table in that cycle.
 
 A slot's reference count counts admitted rays that have not been freed and

@@ -2,6 +2,7 @@ rtl/chf_pkg.sv
 -f rtl/common.f
 rtl/chf_epoch/chf_epoch.sv
 rtl/chf_epoch/chf_epoch_table.sv
+rtl/chf_epoch/chf_epoch_tables.sv
 rtl/chf_regs/chf_regs.sv
 rtl/chf_mem/chf_mem.sv
 rtl/chf_mem/chf_mem_read.sv

@@ -102,79 +102,37 @@ module chf_box
   // Lane tables
   // ==========================================================================
 
-  // Every table access waits two cycles. The token index goes to chf_epoch
-  // from a register and its record comes back into one, so neither path
-  // crosses a unit boundary combinationally. Reads wait as long, so a token
-  // still has the tables to itself in its own slot.
-  typedef struct packed {
-    epoch_t            epoch;
-    inst_t [CANDS-1:0] inst;
-    inst_t             token_index;
-  } access_t;
-
   logic      [CANDS-1:0] table_read;
   logic                  table_write;
-  logic      [CANDS-1:0] access_read_q [ACCESS_LATENCY];
-  logic                  access_write_q[ACCESS_LATENCY];
-  access_t               access_q      [ACCESS_LATENCY];
-  box_view_t             token_view_q;
-  view_set_t             table_view;
+  box_view_t             table_view     [CANDS];
+  view_set_t             table_view_set;
 
   for (genvar c = 0; c < CANDS; c++) begin : g_read
     assign table_read[c] = issue_valid_i &&
         ((issue_i.side.kind == PASS_STEP && 4'(c) < issue_i.count) ||
          (issue_i.side.kind == PASS_REPLAY && issue_i.side.group_mask[c]));
+    assign table_view_set[c] = table_view[c];
   end
 
   assign table_write = issue_valid_i && issue_i.side.kind == PASS_TOKEN;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage < ACCESS_LATENCY; stage++) begin
-        access_read_q[stage]  <= '0;
-        access_write_q[stage] <= 1'b0;
-      end
-    end else begin
-      access_read_q[0]  <= table_read;
-      access_write_q[0] <= table_write;
-      for (int stage = 1; stage < ACCESS_LATENCY; stage++) begin
-        access_read_q[stage]  <= access_read_q[stage-1];
-        access_write_q[stage] <= access_write_q[stage-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    access_q[0] <= '{
-        epoch: issue_i.side.epoch,
-        inst: issue_i.inst,
-        token_index: issue_i.side.token_index
-    };
-    for (int stage = 1; stage < ACCESS_LATENCY; stage++) begin
-      access_q[stage] <= access_q[stage-1];
-    end
-    token_view_q <= box_view(token_record_i);
-  end
-
-  assign token_index_o = access_q[0].token_index;
-
-  for (genvar c = 0; c < CANDS; c++) begin : g_table
-    chf_epoch_table #(
-        .CFG   (CFG),
-        .view_t(box_view_t)
-    ) u_table (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .read_i       (access_read_q[ACCESS_LATENCY-1][c]),
-        .read_epoch_i (access_q[ACCESS_LATENCY-1].epoch),
-        .read_inst_i  (access_q[ACCESS_LATENCY-1].inst[c]),
-        .read_data_o  (table_view[c]),
-        .write_i      (access_write_q[ACCESS_LATENCY-1]),
-        .write_epoch_i(access_q[ACCESS_LATENCY-1].epoch),
-        .write_inst_i (access_q[ACCESS_LATENCY-1].token_index),
-        .write_data_i (token_view_q)
-    );
-  end
+  chf_epoch_tables #(
+      .CFG    (CFG),
+      .view_t (box_view_t),
+      .PORTS  (CANDS),
+      .LATENCY(ACCESS_LATENCY)
+  ) u_tables (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (table_read),
+      .write_i      (table_write),
+      .epoch_i      (issue_i.side.epoch),
+      .inst_i       (issue_i.inst),
+      .token_index_i(issue_i.side.token_index),
+      .token_index_o(token_index_o),
+      .token_view_i (box_view(token_record_i)),
+      .read_data_o  (table_view)
+  );
 
   // ==========================================================================
   // Position
@@ -264,7 +222,7 @@ module chf_box
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(record_valid[TABLE_LATENCY]),
-      .data_i (table_view),
+      .data_i (table_view_set),
       .valid_o(view_valid),
       .data_o (view_aligned)
   );
@@ -602,11 +560,6 @@ module chf_box
       !push_second || build_side.kind == PASS_STEP || build_side.kind == PASS_REPLAY);
 
   for (genvar c = 0; c < CANDS; c++) begin : g_lane_checks
-    a_table_one_access :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(access_read_q[ACCESS_LATENCY-1][c] && access_write_q[ACCESS_LATENCY-1]))
-    else $error("chf_box: lane %0d table read and written in one cycle", c);
-
     a_bound_aligned :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bound_valid[c] == record_valid[SELECT_AT]);

@@ -56,79 +56,35 @@ module chf_xform
   // Lane tables
   // ==========================================================================
 
-  // Every table access waits two cycles. The token index goes to chf_epoch
-  // from a register and its record comes back into one, so neither path
-  // crosses a unit boundary combinationally. Reads wait as long, so a token
-  // still has the tables to itself in its own pass slot.
-  typedef struct packed {
-    epoch_t            epoch;
-    inst_t [LANES-1:0] inst;
-    inst_t             token_index;
-  } access_t;
-
   logic        [LANES-1:0] table_read;
   logic                    table_write;
-  logic        [LANES-1:0] access_read_q [ACCESS_LATENCY];
-  logic                    access_write_q[ACCESS_LATENCY];
-  access_t                 access_q      [ACCESS_LATENCY];
-  access_t                 access;
-  xform_view_t             token_view_q;
-  xform_view_t             table_view    [         LANES];
+  inst_t       [LANES-1:0] table_inst;
+  xform_view_t             table_view  [LANES];
 
   assign table_write = pass_valid_i && pass_i.side.kind == PASS_TOKEN;
 
-  always_comb begin
-    access.epoch       = pass_i.side.epoch;
-    access.token_index = pass_i.side.token_index;
-    for (int j = 0; j < LANES; j++) begin
-      table_read[j]  = pass_valid_i && pass_i.lane[j].valid && pass_i.side.kind != PASS_TOKEN;
-      access.inst[j] = pass_i.lane[j].inst;
-    end
+  for (genvar j = 0; j < LANES; j++) begin : g_read
+    assign table_read[j] = pass_valid_i && pass_i.lane[j].valid && pass_i.side.kind != PASS_TOKEN;
+    assign table_inst[j] = pass_i.lane[j].inst;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage < ACCESS_LATENCY; stage++) begin
-        access_read_q[stage]  <= '0;
-        access_write_q[stage] <= 1'b0;
-      end
-    end else begin
-      access_read_q[0]  <= table_read;
-      access_write_q[0] <= table_write;
-      for (int stage = 1; stage < ACCESS_LATENCY; stage++) begin
-        access_read_q[stage]  <= access_read_q[stage-1];
-        access_write_q[stage] <= access_write_q[stage-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    access_q[0] <= access;
-    for (int stage = 1; stage < ACCESS_LATENCY; stage++) begin
-      access_q[stage] <= access_q[stage-1];
-    end
-    token_view_q <= xform_view(token_record_i);
-  end
-
-  assign token_index_o = access_q[0].token_index;
-
-  for (genvar j = 0; j < LANES; j++) begin : g_table
-    chf_epoch_table #(
-        .CFG   (CFG),
-        .view_t(xform_view_t)
-    ) u_table (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .read_i       (access_read_q[ACCESS_LATENCY-1][j]),
-        .read_epoch_i (access_q[ACCESS_LATENCY-1].epoch),
-        .read_inst_i  (access_q[ACCESS_LATENCY-1].inst[j]),
-        .read_data_o  (table_view[j]),
-        .write_i      (access_write_q[ACCESS_LATENCY-1]),
-        .write_epoch_i(access_q[ACCESS_LATENCY-1].epoch),
-        .write_inst_i (access_q[ACCESS_LATENCY-1].token_index),
-        .write_data_i (token_view_q)
-    );
-  end
+  chf_epoch_tables #(
+      .CFG    (CFG),
+      .view_t (xform_view_t),
+      .PORTS  (LANES),
+      .LATENCY(ACCESS_LATENCY)
+  ) u_tables (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (table_read),
+      .write_i      (table_write),
+      .epoch_i      (pass_i.side.epoch),
+      .inst_i       (table_inst),
+      .token_index_i(pass_i.side.token_index),
+      .token_index_o(token_index_o),
+      .token_view_i (xform_view(token_record_i)),
+      .read_data_o  (table_view)
+  );
 
   // ==========================================================================
   // Side-band delays
@@ -259,11 +215,6 @@ module chf_xform
 
 `ifndef SYNTHESIS
   for (genvar j = 0; j < LANES; j++) begin : g_lane_checks
-    a_table_one_access :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(access_read_q[ACCESS_LATENCY-1][j] && access_write_q[ACCESS_LATENCY-1]))
-    else $error("chf_xform: lane %0d table read and written in one cycle", j);
-
     a_lane_input_aligned :
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_input_valid == pass_at_lane_valid);
 
