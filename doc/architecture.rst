@@ -239,17 +239,37 @@ it.
 The top ``CFG.epoch_slots`` ray slots are reserved, one per epoch slot (slot
 ``rays - epoch_slots + e`` for epoch slot e). A reserved slot takes only the
 first ray admitted under each epoch that occupies its epoch slot, so a new
-epoch never waits for a general slot to be freed. A freed reserved slot does
-not enter the free queue. It is free again before its epoch slot can be
-reused, because the epoch slot is released only after that ray's
-``slot_free``. The
-other slots are general and are handed out from the free queue.
+epoch never waits for a general slot to be freed. A reserved slot is free
+again before its epoch slot can be reused, because the epoch slot is released
+only after that ray's ``slot_free``. The other slots are general. A general
+slot is held from its hand-out to its ``slot_free``, and the free ones are
+picked round-robin in two stages, like the ready slots below. A freed slot
+can be handed out again two cycles after its ``slot_free``.
 
 A slot is free, ready, in flight, parked or done. The scheduler picks one
 ready slot per cycle, round-robin, in two stages. A record for a slot is
 issued only when the slot's epoch has finished its copy tokens. A ray of an
 aborted job is issued as FINISH with ABORTED. Tokens of a new epoch are
 issued ahead of any ray.
+
+The state of every slot, its job, its epoch slot and its wake flag are kept
+in flops, because the ready vector and the abort wake-up need all of them at
+once. The first-step flag and the flag that marks the pending mask as valid
+are flops read through one select from the registered pick. Everything read
+one slot at a time sits in two ``chf_ram_1r1w`` RAMs read at the pick. The
+following table gives them.
+
+=========== ============= ==================================================
+RAM         Written at    Contents
+=========== ============= ==================================================
+Static      Admission     Job, epoch slot, origin, direction, tmin, tmax,
+                          candidate count and instances, admission finish
+                          and its status
+Progress    Every READY,  t and the pending mask. A READY write-back writes
+            REPLAY and    an empty mask. A REPLAY or PARK write-back carries
+            PARK          the t its group was issued with (``chf_cone``
+            write-back    asserts it), so it keeps t.
+=========== ============= ==================================================
 
 Wake-ups arrive as ``wake_mask_i`` with ``wake_valid_i``. A parked slot in
 the mask becomes ready. A slot in flight records the wake-up in its wake flag,

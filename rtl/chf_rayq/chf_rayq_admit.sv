@@ -93,45 +93,53 @@ module chf_rayq_admit
   end
 
   // ==========================================================================
-  // Free list
+  // Free general slots
   // ==========================================================================
 
-  // General slots are handed out in order after reset, then from the queue of
-  // freed slots. The top RESERVED slots each belong to one epoch slot and
-  // never enter the queue.
-  logic  [       SLOT_BITS:0] fresh_q;
-  logic                       fresh;
-  logic                       queue_valid;
-  slot_t                      queue_slot;
-  logic                       queue_push;
-  logic                       queue_pop;
-  logic                       queue_ready;
-  slot_t                      next_slot;
-  slot_t                      reserved_slot;
-  logic                       slot_ready;
-  logic                       free_reserved;
-  logic  [$clog2(RAYS+1)-1:0] queue_count;
+  // A general slot is held from its hand-out to its slot_free. The free ones
+  // are picked round-robin in two stages. The top RESERVED slots each belong
+  // to one epoch slot and are never picked.
+  typedef logic [SLOT_BITS-1:0] index_t;
 
-  assign fresh         = fresh_q != (SLOT_BITS + 1)'(GENERAL);
-  assign slot_ready    = fresh || queue_valid;
-  assign next_slot     = fresh ? slot_t'(fresh_q) : queue_slot;
+  localparam logic [RAYS-1:0] GENERAL_MASK = {RAYS{1'b1}} >> RESERVED;
+
+  logic   [RAYS-1:0] held_q;
+  logic   [RAYS-1:0] open_slots;
+  logic   [RAYS-1:0] hand_hot;
+  logic   [RAYS-1:0] release_hot;
+  index_t            pick_slot;
+  slot_t             next_slot;
+  slot_t             reserved_slot;
+  logic              slot_ready;
+  logic              free_reserved;
+  logic              free_general;
+  logic              general_take;
+
+  assign next_slot     = slot_t'(pick_slot);
   assign reserved_slot = slot_t'(GENERAL) + slot_t'(first_epoch_i);
   assign free_reserved = slot_free_i[SLOT_BITS-1:0] >= SLOT_BITS'(GENERAL);
-  assign queue_push    = slot_free_valid_i && !free_reserved;
+  assign free_general  = slot_free_valid_i && !free_reserved;
+  assign open_slots    = ~held_q & GENERAL_MASK;
+  assign hand_hot      = general_take ? RAYS'(1) << pick_slot : '0;
+  assign release_hot   = free_general ? RAYS'(1) << slot_free_i[SLOT_BITS-1:0] : '0;
 
-  chf_fifo #(
-      .T    (slot_t),
-      .DEPTH(RAYS)
-  ) u_free_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (queue_push),
-      .in_ready_o (queue_ready),
-      .in_data_i  (slot_free_i),
-      .out_valid_o(queue_valid),
-      .out_ready_i(queue_pop),
-      .out_data_o (queue_slot),
-      .count_o    (queue_count)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= (held_q | hand_hot) & ~release_hot;
+    end
+  end
+
+  chf_rayq_pick #(
+      .SLOTS(RAYS)
+  ) u_free_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .ready_i(open_slots),
+      .take_i (general_take),
+      .valid_o(slot_ready),
+      .slot_o (pick_slot)
   );
 
   // ==========================================================================
@@ -142,7 +150,6 @@ module chf_rayq_admit
   logic        reserve_take;
   logic        general_first;
   logic        main_take;
-  logic        general_take;
   logic        take;
   logic        drop;
   job_t        take_job;
@@ -162,21 +169,12 @@ module chf_rayq_admit
   assign drop = match && admit_discard_i;
   assign pop_o = main_take || drop;
   assign read_o = main_take;
-  assign queue_pop = general_take && !fresh;
   assign take_job = reserve_take ? first_job_i : admit_job_i;
 
   assign lead_read_o = reserve_take || general_first;
   assign lead_read_job_o = take_job;
   assign first_take_o = reserve_take || general_first;
   assign first_take_job_o = take_job;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q <= '0;
-    end else if (general_take && fresh) begin
-      fresh_q <= fresh_q + 1'b1;
-    end
-  end
 
   always_comb begin
     side_in       = '0;
@@ -303,7 +301,12 @@ module chf_rayq_admit
   assign admit_busy_o = take || in_pipe_q != '0;
 
   logic unused_admit;
-  assign unused_admit = ^{ray.id, ray.reserved, list.reserved, queue_ready, queue_count};
+  assign unused_admit = ^{ray.id, ray.reserved, list.reserved};
+
+  if (SLOT_BITS < SLOT_W) begin : g_narrow_slots
+    logic unused_slot_bits;
+    assign unused_slot_bits = ^slot_free_i[SLOT_W-1:SLOT_BITS];
+  end
 
   // ==========================================================================
   // Assertions
@@ -353,8 +356,12 @@ module chf_rayq_admit
   a_take_or_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(main_take && drop));
 
-  a_free_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_free_valid_i |-> queue_ready);
+  a_free_general_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_general |-> held_q[slot_free_i[SLOT_BITS-1:0]]);
+
+  a_hand_out_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) general_take |-> open_slots[pick_slot]);
 
   a_epoch_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid |-> params_i[read_side.epoch].live);

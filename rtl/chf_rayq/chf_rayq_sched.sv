@@ -67,6 +67,8 @@ module chf_rayq_sched
 
   // Fields fixed at admission
   typedef struct packed {
+    job_t              job;
+    epoch_t            epoch;
     fix_t              origin_x;
     fix_t              origin_y;
     fix_t              origin_z;
@@ -81,6 +83,12 @@ module chf_rayq_sched
     logic [2:0]        finish_status;
   } static_t;
 
+  // Written at every write-back that leaves the ray in its slot
+  typedef struct packed {
+    tpar_t            t;
+    logic [CANDS-1:0] pending;
+  } progress_t;
+
   // Picked slot or token, before the slot flags are read
   typedef struct packed {
     logic   token;
@@ -93,9 +101,8 @@ module chf_rayq_sched
   typedef struct packed {
     logic   token;
     inst_t  token_index;
-    epoch_t epoch;
+    epoch_t token_epoch;
     index_t slot;
-    job_t   job;
     logic   first_step;
     logic   mask_valid;
   } issue_side_t;
@@ -160,11 +167,7 @@ module chf_rayq_sched
       wake_q       <= '0;
       first_q      <= '0;
       mask_valid_q <= '0;
-      for (int s = 0; s < RAYS; s++) begin
-        state_q[s]      <= SLOT_FREE;
-        slot_job_q[s]   <= '0;
-        slot_epoch_q[s] <= '0;
-      end
+      for (int s = 0; s < RAYS; s++) state_q[s] <= SLOT_FREE;
     end else begin
       for (int s = 0; s < RAYS; s++) begin
         unique case (state_q[s])
@@ -174,8 +177,6 @@ module chf_rayq_sched
               wake_q[s]       <= 1'b0;
               first_q[s]      <= 1'b1;
               mask_valid_q[s] <= 1'b0;
-              slot_job_q[s]   <= slot_job_i;
-              slot_epoch_q[s] <= slot_record_i.side.epoch;
             end
           end
           SLOT_READY: begin
@@ -212,6 +213,18 @@ module chf_rayq_sched
           end
           default: state_q[s] <= SLOT_FREE;
         endcase
+      end
+    end
+  end
+
+  // Job and epoch of every slot, for the ready and abort vectors. They are
+  // meaningful only while the slot is not free, and the issue path reads its
+  // own copy from the static RAM.
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < RAYS; s++) begin
+      if (admit_hot[s]) begin
+        slot_job_q[s]   <= slot_job_i;
+        slot_epoch_q[s] <= slot_record_i.side.epoch;
       end
     end
   end
@@ -292,16 +305,16 @@ module chf_rayq_sched
   // State RAM reads
   // ==========================================================================
 
-  issue_pick_t             pick_in;
-  issue_pick_t             pick_read;
-  logic                    pick_read_valid;
-  issue_side_t             side_in;
-  issue_side_t             read_side;
-  logic                    read_valid;
-  static_t                 static_in;
-  static_t                 static_read;
-  tpar_t                   t_read;
-  logic        [CANDS-1:0] pending_read;
+  issue_pick_t pick_in;
+  issue_pick_t pick_read;
+  logic        pick_read_valid;
+  issue_side_t side_in;
+  issue_side_t read_side;
+  logic        read_valid;
+  static_t     static_in;
+  static_t     static_read;
+  progress_t   progress_in;
+  progress_t   progress_read;
 
   always_comb begin
     pick_in             = '0;
@@ -323,15 +336,15 @@ module chf_rayq_sched
       .data_o (pick_read)
   );
 
-  // The slot went in flight at the pick, so its flags cannot change before
-  // this read, and the 256-way selects stay off the pick path
+  // The slot went in flight at the pick, so its two flags cannot change
+  // before this read. The select runs from the registered slot into a
+  // register, off the pick path.
   always_comb begin
     side_in             = '0;
     side_in.token       = pick_read.token;
     side_in.token_index = pick_read.token_index;
-    side_in.epoch       = pick_read.token ? pick_read.token_epoch : slot_epoch_q[pick_read.slot];
+    side_in.token_epoch = pick_read.token_epoch;
     side_in.slot        = pick_read.slot;
-    side_in.job         = slot_job_q[pick_read.slot];
     side_in.first_step  = first_q[pick_read.slot];
     side_in.mask_valid  = mask_valid_q[pick_read.slot];
   end
@@ -349,6 +362,8 @@ module chf_rayq_sched
   );
 
   always_comb begin
+    static_in.job           = slot_job_i;
+    static_in.epoch         = slot_record_i.side.epoch;
     static_in.origin_x      = slot_record_i.origin_x;
     static_in.origin_y      = slot_record_i.origin_y;
     static_in.origin_z      = slot_record_i.origin_z;
@@ -376,31 +391,25 @@ module chf_rayq_sched
       .wdata_i(static_in)
   );
 
-  chf_ram_1r1w #(
-      .DEPTH(RAYS),
-      .WIDTH($bits(tpar_t))
-  ) u_t_ram (
-      .clk_i  (clk_i),
-      .re_i   (ray_take),
-      .raddr_i(pick_slot),
-      .rdata_o(t_read),
-      .we_i   (writeback_valid_i && writeback_i.action == WB_READY),
-      .waddr_i(writeback_slot),
-      .wdata_i(writeback_i.t)
-  );
+  // An incomplete group writes back the t it was issued with, so t and the
+  // pending mask share one entry and one write. A READY write-back clears the
+  // mask.
+  always_comb begin
+    progress_in.t       = writeback_i.t;
+    progress_in.pending = writeback_i.action == WB_READY ? '0 : writeback_i.pending;
+  end
 
   chf_ram_1r1w #(
       .DEPTH(RAYS),
-      .WIDTH(CANDS)
-  ) u_pending_ram (
-      .clk_i(clk_i),
-      .re_i(ray_take),
+      .WIDTH($bits(progress_t))
+  ) u_progress_ram (
+      .clk_i  (clk_i),
+      .re_i   (ray_take),
       .raddr_i(pick_slot),
-      .rdata_o(pending_read),
-      .we_i   (writeback_valid_i &&
-               (writeback_i.action == WB_REPLAY || writeback_i.action == WB_PARK)),
+      .rdata_o(progress_read),
+      .we_i   (writeback_valid_i && writeback_i.action != WB_DONE),
       .waddr_i(writeback_slot),
-      .wdata_i(writeback_i.pending)
+      .wdata_i(progress_in)
   );
 
   // ==========================================================================
@@ -412,14 +421,14 @@ module chf_rayq_sched
   logic               finishing;
   issue_t             record;
 
-  assign pending     = read_side.mask_valid ? pending_read : '0;
-  assign job_aborted = job_aborted_i[read_side.job];
+  assign pending     = read_side.mask_valid ? progress_read.pending : '0;
+  assign job_aborted = job_aborted_i[static_read.job];
   assign finishing   = static_read.finish || job_aborted;
 
   // An admission failure outranks an abort, so its status is the one written
   always_comb begin
     record                  = '0;
-    record.side.epoch       = read_side.epoch;
+    record.side.epoch       = read_side.token ? read_side.token_epoch : static_read.epoch;
     record.side.group_first = 1'b1;
     record.side.group_last  = 1'b1;
     if (read_side.token) begin
@@ -431,7 +440,7 @@ module chf_rayq_sched
       else record.side.kind = PASS_STEP;
       record.side.slot       = slot_t'(read_side.slot);
       record.side.first_step = read_side.first_step;
-      record.side.t          = read_side.first_step ? static_read.tmin : t_read;
+      record.side.t          = read_side.first_step ? static_read.tmin : progress_read.t;
       record.side.tmax       = static_read.tmax;
       record.side.group_mask = finishing ? '0 : pending;
       if (static_read.finish) record.side.finish_status = 8'(static_read.finish_status);
