@@ -714,18 +714,18 @@ no full MSHR file.
 =================================== ===========
 Metric                              Value
 =================================== ===========
-steps_per_cycle (counters)          0.916
-steps_per_cycle (probe)             0.916
+steps_per_cycle (counters)          0.936
+steps_per_cycle (probe)             0.936
 selected candidates 5 or more       3.0%
-passes per step                     1.09
-replay groups per step              0.062
-replayed lanes per step, sub-bank   0.063
+passes per step                     1.07
+replay groups per step              0.038
+replayed lanes per step, sub-bank   0.038
 hit_rate (1 - MISSES / LOOKUPS)     1.000
-served_rate (HITS / LOOKUPS)        0.978
-slots occupied, mean                251.8
+served_rate (HITS / LOOKUPS)        0.987
+slots occupied, mean                251.7
 commit_latency                      6 cycles
 commit_wait                         4
-commit_throughput_ratio             0.989
+commit_throughput_ratio             0.993
 =================================== ===========
 
 The probe sees the epoch slot taken 2 cycles after the COMMIT write's

@@ -86,11 +86,11 @@ that produced it.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8 | 1.00 (252 rays in flight, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf` |
-| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3% select five or more, steady window | at least 0.8 | 0.916 (252 slots occupied, hit rate 1.00, 1.09 passes per step, 0.06 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf` |
+| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3% select five or more, steady window | at least 0.8 | 0.936 (252 slots occupied, hit rate 1.00, 1.07 passes per step, 0.04 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf` |
 | Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.87, 1.01 passes per step, 0.01 replays per step, hit rate 0.99 | `make perf`, test `scene` with `+measure` |
 | First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) | `make perf`, test `commit_perf` |
 | Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4) | `make perf`, test `overlap_commit` |
-| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.989 under the overlap load (`overlap_commit`) | `make perf` |
+| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.993 under the overlap load (`overlap_commit`) | `make perf` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.56% of 4,096 rays (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off); 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
 | Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +296 ps (chf_bcache) to +1,452 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +296, chf_rayq +770, chf_epoch +1,064, chf_mem +1,075, chf_result +1,174; chf_fold not rerun | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
