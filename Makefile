@@ -17,7 +17,7 @@ REGRESS        := python3 scripts/regress.py --jobs $(JOBS) --timeout $(TIMEOUT)
 
 SOAK_TIMEOUT ?= 3600
 
-.PHONY: ci lint test elab model perf soak top clean
+.PHONY: ci lint test elab formal model perf soak top clean
 
 # ============================================================================
 # CI
@@ -66,6 +66,15 @@ elab: $(addprefix elab-,$(SHIPPED_BUILDS))
 
 elab-%:
 	scripts/elab.sh $*
+
+# ============================================================================
+# Formal
+# ============================================================================
+
+FORMAL_JOBS ?= 4
+
+formal:
+	JOBS=$(FORMAL_JOBS) scripts/formal.sh
 
 # ============================================================================
 # Models and housekeeping

@@ -754,3 +754,160 @@ of a waiting job. ``stress`` also
 finds a job that names a retired epoch and is aborted before fetch
 completing as ABORTED instead of EPOCH_RETIRED. Each of these tests stays
 in the regression as a known failure.
+
+10 Formal proofs
+================
+
+``make formal`` proves the invariants of the requirements with SymbiYosys on
+the formal build (``rtl/chf_formal.f``: 8 rays, two epoch slots, two MSHRs).
+Each proof takes the smallest cluster that holds the state of its property,
+here always one unit, in a harness under ``formal/`` that drives the unit's
+inputs within what the specification and the neighbouring units guarantee.
+``scripts/formal.sh`` runs every ``formal/*.sby`` job, four at a time, and
+fails unless each one ends with the status PASS, so an undecided proof, a
+counterexample or a missing tool fails the target.
+
+10.1 Properties in the RTL
+--------------------------
+
+The properties sit at the end of each unit in a block that is compiled when
+``CHF_FORMAL`` is defined, which the sby read step does, or when
+``SYNTHESIS`` is not, so the Verilator builds of every unit test and
+top-level test check the same properties as concurrent assertions. Each is a
+clocked ``assert property`` of one expression, and the ghost state that a
+property needs (per-slot admission epochs, folded candidates, waiting rays)
+is kept in the same block. The harnesses add their own assumptions and a
+few lemmas (``l_*``), which are proved together with the properties and
+help k-induction close.
+
+10.2 Results
+------------
+
+The following table lists the proofs. Run times are wall-clock times of one
+``make formal`` on the shared machine with four jobs in parallel.
+
+======================================== ============================= =========== ================= ====== ========
+Property                                 Cluster (job)                 Engine      Depth             Result Time
+======================================== ============================= =========== ================= ====== ========
+No slot released with a reference        chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass   EPOCH_T
+(``f_release_unreferenced``), a slot                                   yices       full proof
+with references stays live
+(``f_referenced_live``,
+``p_outstanding_live`` against the
+harness's own count)
+A referenced slot keeps its sequence     chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass
+number and parameters                                                  yices       full proof
+(``f_held_epoch_stable``)
+Retirement in sequence order, one at a   chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass
+time, never of a live epoch                                            yices       full proof
+(``f_retire_in_sequence``,
+``f_live_unretired``,
+``f_retire_behind_current``)
+Every pass belongs to an admitted ray    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass   SCHED_T
+without a result and is its only pass                                  yices       full proof
+in flight, one DONE write-back per
+admission, a slot offered again only
+after its free (``f_issue_open_ray``,
+``f_one_result``, ``f_free_slot_settled``
+and the slot-state lemmas)
+Every pass carries the admission epoch   chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
+(``f_issue_admission_epoch``,                                          yices       full proof
+``f_epoch_kept``)
+A wake-up is never lost, and a parked    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
+ray is ready the cycle after it                                        yices       full proof
+(``f_wake_not_lost``, ``f_wake_held``)
+Each candidate of a step is folded at    chf_fold (``fold``)           abc pdr     full proof        pass   FOLD_T
+most once, only if selected, and a
+complete step has folded all of them;
+the pending mask is the selected
+candidates not yet folded
+(``f_fold_once``, ``f_fold_selected``,
+``f_fold_complete``, ``f_fold_pending``)
+The aperture written for the next step   chf_cone, arithmetic cut      smtbmc      k-induction, 8,   pass   CSTEP_T
+never exceeds the step's own, a first    (``cone_step``)               yices       full proof
+step starts at 1.0, and t after a step
+that continues is at least t
+(``f_aperture_never_increases``,
+``f_first_aperture``, ``f_early_t``)
+t written back is never below the        chf_cone, arithmetic cut      smtbmc      BMC, 64 cycles    pass   CT_T
+step's t (``f_t_never_decreases`` and    (``cone_t``)                  yices       from reset
+the stage checks ``f_middle_t`` to
+``f_last_t``)
+An MSHR is granted only when free or to  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass   MSHR_T
+the ray that reserved it, a reserved                                   yices       full proof
+MSHR holds nothing, one reservation per
+ray, one MSHR per key
+(``f_grant_exclusive``,
+``f_reserved_unheld``,
+``f_one_reservation_per_ray``,
+``f_one_mshr_per_key``)
+A cache way of a set is held by at most  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass
+one fill or pinned line                                                yices       full proof
+(``f_way_exclusive``)
+Nothing is lost from a waiter mask: a    chf_bcache_waiters            smtbmc      k-induction, 10,  pass   WAIT_T
+ray that joined a mask stays in one      (``waiters``)                 yices       full proof
+until it is woken, freed or reissued
+(``f_waiter_kept``)
+Every waiter of a fill or poison, and    chf_bcache_waiters            smtbmc      k-induction, 10,  pass
+every way waiter at a way release, is    (``waiters``)                 yices       full proof
+woken in the next cycle
+(``f_wake_bound``)
+======================================== ============================= =========== ================= ====== ========
+
+The whole target took TOTAL_T. The t property of the cone is bounded
+because k-induction through the 46-cycle pipeline, whose longest side-band
+delay sits on a RAM, did not finish within ten minutes. The depth of 64
+cycles covers the reset and a full pass of the pipeline with a new record
+in every cycle.
+
+10.3 Assumptions
+----------------
+
+The following table gives what each harness assumes of the unit's inputs.
+
+=========== ===================================================================
+Job         Assumptions
+=========== ===================================================================
+epoch       No COMMIT and no staging change while STAGING_BUSY is set. A job
+            binds the cycle after a lookup that found its slot live, at most
+            four jobs and eight rays are bound, a ray is admitted under a
+            bound job and freed or unbound only with a count above zero, the
+            fetch pointer moves on job_fetched over an eight-entry ring, and
+            copy tokens finish in index order after their request.
+sched       Admission into a free slot of the build. Every issued pass returns
+            one write-back, a free follows a DONE write-back, and credits come
+            back only for passes issued. Copy tokens, wake-ups and aborts are
+            free.
+fold        Passes of a group are consecutive, of one slot and one kind, and
+            lanes of a pass name distinct candidates. A step starts for a slot
+            with no group in the fold and no replay owed, and a replay starts
+            only for a slot whose last group ended incomplete, with the mask
+            it left.
+cone_step,  No copy token, and a record that steps has t at most tmax. The
+cone_t      multipliers, the square root and both reciprocal units are cut
+            points whose outputs are free in every cycle, so the proofs hold
+            whatever they compute.
+mshr        A request that found a way names a key that no active MSHR of its
+            kind holds and a way that the held mask of its set shows free.
+            Fill ends name live MSHRs of their kind and never a poisoned one
+            with data, and a reservation goes to a ray without one while a
+            full-file waiter exists and an MSHR is open.
+waiters     MSHRs are allocated when idle, then filled and released, or
+            poisoned and drained. Merges target live MSHRs outside their fill,
+            poison and release cycles. A reservation follows a valid pick, and
+            a brick lookup removes a ray only after it started a new pass
+            group since it last joined a mask.
+=========== ===================================================================
+
+10.4 Limits
+-----------
+
+The proofs hold per unit under the assumptions above. They do not cover the
+reads of the lane tables and the brick cache by epoch slot beyond the pass
+records, and the monotonic t and aperture are proved for each step, so the
+claim across steps also needs the cone RAM and the t RAM to return what was
+last written for the slot, which the simulation checks of chf_rayq_sched
+cover. No cover trace shows that every assumption leaves the properties
+reachable. The reach of one property was checked by hand: ``f_way_exclusive``
+fails within four cycles once the way assumption of the indirection request
+is removed.

@@ -488,4 +488,66 @@ module chf_bcache_mshr
   end
 `endif
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+
+`ifdef CHF_FORMAL
+  `define CHF_MSHR_PROPERTIES
+`elsif SYNTHESIS
+`else
+  `define CHF_MSHR_PROPERTIES
+`endif
+
+`ifdef CHF_MSHR_PROPERTIES
+  logic key_shared;
+  logic way_shared;
+  logic owner_shared;
+
+  // Pairs of MSHRs that hold one key, one way of a set or one ray's reservation
+  always_comb begin
+    key_shared   = 1'b0;
+    way_shared   = 1'b0;
+    owner_shared = 1'b0;
+    for (int unsigned a = 0; a < MSHRS; a++) begin
+      for (int unsigned b = a + 1; b < MSHRS; b++) begin
+        if (active[a] && active[b] && ind_q[a] == ind_q[b] && key_q[a] == key_q[b]) begin
+          key_shared = 1'b1;
+        end
+        if (holds[a] && holds[b] && ind_q[a] && ind_q[b] &&
+            key_q[a][IND_SET_W-1:0] == key_q[b][IND_SET_W-1:0] &&
+            way_q[a][IND_WAY_W-1:0] == way_q[b][IND_WAY_W-1:0]) begin
+          way_shared = 1'b1;
+        end
+        if (holds[a] && holds[b] && !ind_q[a] && !ind_q[b] &&
+            key_q[a][SET_W-1:0] == key_q[b][SET_W-1:0] &&
+            way_q[a][WAY_W-1:0] == way_q[b][WAY_W-1:0]) begin
+          way_shared = 1'b1;
+        end
+        if (reserved_q[a] && reserved_q[b] && owner_q[a] == owner_q[b]) owner_shared = 1'b1;
+      end
+    end
+  end
+
+  // An MSHR is granted only when nothing holds it, or to the ray that reserved it
+  f_grant_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(grant_any && (live_q[grant_index_o] || filled_q[grant_index_o] ||
+        (reserved_q[grant_index_o] && owner_q[grant_index_o] != request_ray_i[winner]))));
+
+  f_reserved_unheld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reserved_q & (live_q | filled_q)) == '0);
+
+  f_one_reservation_per_ray :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !owner_shared);
+
+  f_one_mshr_per_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !key_shared);
+
+  // A cache way is held by at most one fill or pinned line
+  f_way_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !way_shared);
+  `undef CHF_MSHR_PROPERTIES
+`endif
+
 endmodule

@@ -310,4 +310,67 @@ module chf_bcache_waiters
   else $error("chf_bcache_waiters reservation without a valid pick");
 `endif
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+
+`ifdef CHF_FORMAL
+  `define CHF_WAITERS_PROPERTIES
+`elsif SYNTHESIS
+`else
+  `define CHF_WAITERS_PROPERTIES
+`endif
+
+`ifdef CHF_WAITERS_PROPERTIES
+  // Rays that entered a mask and have not been woken, freed or reissued
+  logic [RAYS-1:0] waiter_joined_q;
+  logic [RAYS-1:0] waiter_joined;
+  logic [RAYS-1:0] waiter_issued;
+  logic [RAYS-1:0] waiter_due;
+  logic [RAYS-1:0] waiter_due_q;
+  logic [RAYS-1:0] waiter_woken;
+
+  assign waiter_issued = issue_i ? RAYS'(1) << issue_ray_i : '0;
+  assign waiter_woken  = wake_valid_o ? wake_mask_o : '0;
+
+  always_comb begin
+    waiter_joined = '0;
+    if (alloc_i) waiter_joined[alloc_ray_i] = 1'b1;
+    for (int unsigned r = 0; r < 2; r++) begin
+      if (merge_i[r] && (merge_target_i[r] & ~poison_i) != '0) waiter_joined[merge_ray_i[r]] = 1'b1;
+      if (join_i[r]) waiter_joined[join_ray_i[r]] = 1'b1;
+      if (block_i[r]) waiter_joined[block_ray_i[r]] = 1'b1;
+    end
+  end
+
+  // Rays owed a wake-up in the next cycle: every waiter of a fill or a
+  // poison, and every way waiter when a way is released
+  always_comb begin
+    waiter_due = way_free_i ? way_q : '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if (fill_i[m] || poison_i[m]) waiter_due |= mask_q[m];
+    end
+    waiter_due &= ~freed;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_joined_q <= '0;
+      waiter_due_q    <= '0;
+    end else begin
+      waiter_joined_q <= ((waiter_joined_q & ~waiter_issued) | waiter_joined) & ~wake & ~freed;
+      waiter_due_q    <= waiter_due;
+    end
+  end
+
+  // Nothing is lost from a mask: a waiting ray leaves only with a wake-up
+  f_waiter_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiter_joined_q & ~waiting_o) == '0);
+
+  // A fill, a poison or a released way wakes its waiters one cycle later
+  f_wake_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiter_due_q & ~waiter_woken) == '0);
+  `undef CHF_WAITERS_PROPERTIES
+`endif
+
 endmodule

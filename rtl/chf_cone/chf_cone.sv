@@ -762,4 +762,73 @@ module chf_cone
   else $error("chf_cone: aperture quotient out of step");
 `endif
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+
+`ifdef CHF_FORMAL
+  `define CHF_CONE_PROPERTIES
+`elsif SYNTHESIS
+`else
+  `define CHF_CONE_PROPERTIES
+`endif
+
+`ifdef CHF_CONE_PROPERTIES
+  // A record in the specification's range enters with t at most tmax, and
+  // only then can a step that ends at tmax keep t from falling. The flag
+  // travels beside the record to its write-back.
+  logic                    entry_in_range;
+  logic [CONE_LATENCY-1:0] in_range_q;
+
+  assign entry_in_range = !fold_valid_i || fold_i.side.kind == PASS_FINISH ||
+      fold_i.side.t <= fold_i.side.tmax;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_range_q <= '1;
+    end else begin
+      in_range_q <= {in_range_q[CONE_LATENCY-2:0], entry_in_range};
+    end
+  end
+
+  // A step never moves t back, whatever it writes back
+  f_t_never_decreases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(writeback_valid_o && in_range_q[CONE_LATENCY-1] && writeback_o.t < t_entry_q));
+
+  // The aperture stored for the next step never exceeds the one it started with
+  f_aperture_never_increases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(write_q && write_entry_q.aperture > aperture_entry_q));
+
+  f_first_aperture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(front_valid && front.first_step && front_aperture != APERTURE_ONE));
+
+  // t after a step that continues, carried beside the arithmetic, is never below t
+  f_early_t :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(early_valid_q && early_q.kind != PASS_FINISH && !early_q.lit &&
+        early_q.t_after < early_q.t));
+
+  f_middle_t :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(middle_valid && middle.kind != PASS_FINISH && !middle.lit && middle.t_after < middle.t));
+
+  f_split_t :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(split_valid_q && split_q.kind != PASS_FINISH && !split_q.lit &&
+        split_q.t_after < split_q.t));
+
+  f_root_t :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(root_side_valid && root_side.kind != PASS_FINISH && !root_side.lit &&
+        root_side.t_after < root_side.t));
+
+  f_last_t :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(last_valid && last.kind != PASS_FINISH && !last.lit && last.t_after < last.t));
+  `undef CHF_CONE_PROPERTIES
+`endif
+
 endmodule

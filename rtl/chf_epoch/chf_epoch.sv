@@ -453,4 +453,72 @@ module chf_epoch
   else $error("chf_epoch: more than one live slot is not superseded");
 `endif
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+
+`ifdef CHF_FORMAL
+  `define CHF_EPOCH_PROPERTIES
+`elsif SYNTHESIS
+`else
+  `define CHF_EPOCH_PROPERTIES
+`endif
+
+`ifdef CHF_EPOCH_PROPERTIES
+  logic     [SLOTS-1:0] held_q;
+  seq_t                 held_seq_q     [SLOTS];
+  scalars_t             held_scalars_q [SLOTS];
+  seq_t                 retired_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q         <= '0;
+      retired_prev_q <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        held_seq_q[s]     <= '0;
+        held_scalars_q[s] <= '0;
+      end
+    end else begin
+      retired_prev_q <= retire_seq_q;
+      for (int s = 0; s < SLOTS; s++) begin
+        held_q[s]         <= live_q[s] && refcount_q[s] != '0;
+        held_seq_q[s]     <= seq_q[s];
+        held_scalars_q[s] <= scalars_q[s];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_formal_slot
+    // No epoch is released with a reference or one arriving
+    f_release_unreferenced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(release_pick[s] && (refcount_q[s] != '0 || count_up[s] != '0)));
+
+    // A referenced slot keeps its epoch, so every read sees the admission epoch
+    f_held_epoch_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !held_q[s] || (live_q[s] && seq_q[s] == held_seq_q[s] &&
+        scalars_q[s] == held_scalars_q[s]));
+
+    f_referenced_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[s] || refcount_q[s] == '0);
+
+    // Live epochs lie after the last retired one and up to the newest
+    f_live_unretired :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !live_q[s] || (seq_q[s] != retire_seq_q &&
+        seq_t'(seq_q[s] - retire_seq_q) <= seq_t'(current_q - retire_seq_q)));
+  end
+
+  // Retirements advance one sequence number at a time
+  f_retire_in_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_seq_q == seq_t'(retired_prev_q + seq_t'(retire_valid_q)));
+
+  f_retire_behind_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_t'(current_q - retire_seq_q) <= seq_t'(FUTURE_WINDOW));
+  `undef CHF_EPOCH_PROPERTIES
+`endif
+
 endmodule

@@ -494,4 +494,76 @@ module chf_fold
   else $error("chf_fold: fold record without a group");
 `endif
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+
+`ifdef CHF_FORMAL
+  `define CHF_FOLD_PROPERTIES
+`elsif SYNTHESIS
+`else
+  `define CHF_FOLD_PROPERTIES
+`endif
+
+`ifdef CHF_FOLD_PROPERTIES
+  // Candidates selected by the step of each slot and those folded so far
+  logic [   CFG.rays-1:0][CANDS-1:0] step_selected_q;
+  logic [   CFG.rays-1:0][CANDS-1:0] step_folded_q;
+  logic [SLOT_ADDR_W-1:0]            step_slot;
+  logic                              step_pass;
+  logic                              step_start;
+  logic [      CANDS-1:0]            selected_now;
+  logic [      CANDS-1:0]            folded_before;
+  logic [      CANDS-1:0]            fold_now;
+  logic                              fold_repeat;
+
+  assign step_slot = pass.side.slot[SLOT_ADDR_W-1:0];
+  assign step_pass = pass_valid && (pass.side.kind == PASS_STEP || pass.side.kind == PASS_REPLAY);
+  assign step_start = first && pass.side.kind == PASS_STEP;
+  assign selected_now = step_start ? pass.side.group_mask : step_selected_q[step_slot];
+  assign folded_before = step_start ? '0 : step_folded_q[step_slot];
+
+  always_comb begin
+    fold_now    = '0;
+    fold_repeat = 1'b0;
+    for (int unsigned j = 0; j < LANES; j++) begin
+      if (lane_fold[j]) begin
+        if (fold_now[pass.lane[j].cand]) fold_repeat = 1'b1;
+        fold_now[pass.lane[j].cand] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_selected_q <= '0;
+      step_folded_q   <= '0;
+    end else if (step_pass) begin
+      step_selected_q[step_slot] <= selected_now;
+      step_folded_q[step_slot]   <= folded_before | fold_now;
+    end
+  end
+
+  // No candidate of a step is folded twice, across passes and replays
+  f_fold_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(step_pass && (fold_repeat || (fold_now & folded_before) != '0)));
+
+  f_fold_selected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(step_pass && (fold_now & ~selected_now) != '0));
+
+  // The pending mask is the selected candidates not yet folded
+  f_fold_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(step_pass && mask_in != (selected_now & ~folded_before)));
+
+  // A complete step has folded every selected candidate
+  f_fold_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(step_pass && pass.side.group_last && decided.pending == '0 && !decided.error &&
+        (folded_before | fold_now) != selected_now));
+  `undef CHF_FOLD_PROPERTIES
+`endif
+
 endmodule

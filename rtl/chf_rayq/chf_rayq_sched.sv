@@ -557,4 +557,124 @@ module chf_rayq_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(issue_valid_o));
 `endif
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+
+`ifdef CHF_FORMAL
+  `define CHF_SCHED_PROPERTIES
+`elsif SYNTHESIS
+`else
+  `define CHF_SCHED_PROPERTIES
+`endif
+
+`ifdef CHF_SCHED_PROPERTIES
+  // Ray life: admitted until its DONE write-back, then result until the free
+  logic   [RAYS-1:0] ray_open_q;
+  logic   [RAYS-1:0] ray_result_q;
+  logic   [RAYS-1:0] ray_flight_q;
+  logic   [RAYS-1:0] ray_woken_q;
+  epoch_t            ray_epoch_q  [RAYS];
+  logic   [RAYS-1:0] issue_hot;
+  logic   [RAYS-1:0] done_hot;
+  index_t            issue_slot;
+
+  logic              pick_stage;
+  logic              side_stage;
+
+  assign issue_slot = index_t'(issue_o.side.slot);
+  assign pick_stage = pick_read_valid && !pick_read.token;
+  assign side_stage = read_valid && !read_side.token;
+
+  always_comb begin
+    issue_hot = (issue_valid_o && issue_o.side.kind != PASS_TOKEN) ? RAYS'(1) << issue_slot : '0;
+    done_hot  = (writeback_valid_i && writeback_i.action == WB_DONE) ? writeback_hot : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ray_open_q   <= '0;
+      ray_result_q <= '0;
+      ray_flight_q <= '0;
+      ray_woken_q  <= '0;
+      for (int s = 0; s < RAYS; s++) ray_epoch_q[s] <= '0;
+    end else begin
+      ray_open_q   <= (ray_open_q | admit_hot) & ~done_hot;
+      ray_result_q <= (ray_result_q | done_hot) & ~free_hot;
+      ray_flight_q <= (ray_flight_q | issue_hot) & ~writeback_hot;
+      for (int s = 0; s < RAYS; s++) begin
+        if (admit_hot[s] || take_hot[s]) begin
+          ray_woken_q[s] <= 1'b0;
+        end else if (wake_hot[s] && (state_q[s] == SLOT_FLIGHT || state_q[s] == SLOT_PARKED)) begin
+          ray_woken_q[s] <= 1'b1;
+        end
+        if (admit_hot[s]) ray_epoch_q[s] <= slot_record_i.side.epoch;
+      end
+    end
+  end
+
+  // Every pass belongs to an admitted ray without a result and is its only one
+  f_issue_open_ray :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_hot & (~ray_open_q | ray_flight_q)) == '0);
+
+  // Every pass reads under the ray's admission epoch
+  f_issue_admission_epoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(issue_hot != '0 && issue_o.side.epoch != ray_epoch_q[issue_slot]) &&
+      !(side_stage && read_side.epoch != ray_epoch_q[read_side.slot]));
+
+  // One result per ray: no DONE write-back for a ray that has none coming
+  f_one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (done_hot & ~ray_open_q) == '0);
+
+  // A slot is offered again only after its ray's result was freed
+  f_free_slot_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_o & (ray_open_q | ray_result_q | ray_flight_q)) == '0);
+
+  // A picked ray stays in flight, alone, from the pick to its issue
+  f_pipeline_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(pick_stage && (state_q[pick_read.slot] != SLOT_FLIGHT || ray_flight_q[pick_read.slot])) &&
+      !(side_stage && (state_q[read_side.slot] != SLOT_FLIGHT || ray_flight_q[read_side.slot])) &&
+      !(issue_hot != '0 && state_q[issue_slot] != SLOT_FLIGHT));
+
+  f_pipeline_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(pick_stage && side_stage && pick_read.slot == read_side.slot) &&
+      !(pick_stage && issue_hot != '0 && pick_read.slot == issue_slot) &&
+      !(side_stage && issue_hot != '0 && read_side.slot == issue_slot));
+
+  f_flight_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ray_flight_q & ~ray_open_q) == '0 && (ray_result_q & ray_open_q) == '0);
+
+  // A wake-up is never lost, and a parked ray is ready one cycle after it
+  for (genvar s = 0; s < RAYS; s++) begin : g_formal_slot
+    f_wake_not_lost :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(state_q[s] == SLOT_PARKED && ray_woken_q[s]));
+
+    f_wake_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(state_q[s] == SLOT_FLIGHT && ray_woken_q[s] && !wake_q[s]));
+
+    f_open_ray_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ray_open_q[s] == (state_q[s] == SLOT_READY || state_q[s] == SLOT_FLIGHT ||
+        state_q[s] == SLOT_PARKED));
+
+    f_epoch_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ray_open_q[s] || slot_epoch_q[s] == ray_epoch_q[s]);
+
+    f_result_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ray_result_q[s] == (state_q[s] == SLOT_DONE) &&
+        (!ray_flight_q[s] || state_q[s] == SLOT_FLIGHT));
+  end
+  `undef CHF_SCHED_PROPERTIES
+`endif
+
 endmodule

@@ -70,10 +70,11 @@ it needs and runs the same command.
 Other targets: `make top TEST=<name> SEED=<n> BUILD=<build>` runs one
 top-level test, `make perf` the long performance runs, `make soak` sixteen
 long seeds of the stress test, `make model` the Murphi models (needs the
-Debian package rumur), `make synth-unit UNIT=<unit>` one unit through ASAP7
-synthesis and timing, `make synth` and `make pnr` the full design and the
-layout build. Synthesis keeps the unit hierarchy and reports the worst path
-of every unit.
+Debian package rumur), `make formal` the SymbiYosys proofs of the formal
+build (Chiffonade-RTU top-level tests, section 10), `make synth-unit
+UNIT=<unit>` one unit through ASAP7 synthesis and timing, `make synth` and
+`make pnr` the full design and the layout build. Synthesis keeps the unit
+hierarchy and reports the worst path of every unit.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, Python 3 with
 NumPy, and for the flow targets OpenROAD with the ASAP7 platform.
@@ -138,9 +139,11 @@ Each line is a missed target, a check not yet run, or a known weakness.
   the final merge, and chf_fold was not rerun.
 - `make pnr` has not been run. The netlist reset check in Icarus has not
   been run.
-- Coverage, formal (SymbiYosys) and mutant targets are not yet part of the
-  build. Assertions sit inside `ifndef SYNTHESIS`, which read_slang defines,
-  so a formal flow needs its own guard for the one-expression properties.
+- Coverage and mutant targets are not yet part of the build.
+- `make formal` proves its properties per unit under assumptions on the
+  unit's inputs. The t property of chf_cone is a bounded proof (BMC, 64
+  cycles), monotonic t and aperture are proved for each step and not across
+  the cone RAM, and no cover trace checks the assumptions for vacuity.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
   4 LSB (96.9%). The two models part at t of about 0.1, with d / (2 d_prev)
   between 0.32 and 0.49, through a small difference in d, not at the y and h
