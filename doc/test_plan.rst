@@ -783,13 +783,15 @@ help k-induction close.
 10.2 Results
 ------------
 
-The following table lists the proofs. Run times are wall-clock times of one
-``make formal`` on the shared machine with four jobs in parallel.
+The following table lists the proofs. Times are the wall-clock seconds of
+each job and, in parentheses, its processor seconds, measured by ``make
+formal`` with four jobs in parallel on a shared machine at a load average
+above 30.
 
 ======================================== ============================= =========== ================= ====== ========
 Property                                 Cluster (job)                 Engine      Depth             Result Time
 ======================================== ============================= =========== ================= ====== ========
-No slot released with a reference        chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass   EPOCH_T
+No slot released with a reference        chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass   67 (7)
 (``f_release_unreferenced``), a slot                                   yices       full proof
 with references stays live
 (``f_referenced_live``,
@@ -803,7 +805,7 @@ time, never of a live epoch                                            yices    
 (``f_retire_in_sequence``,
 ``f_live_unretired``,
 ``f_retire_behind_current``)
-Every pass belongs to an admitted ray    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass   SCHED_T
+Every pass belongs to an admitted ray    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass   21 (3)
 without a result and is its only pass                                  yices       full proof
 in flight, one DONE write-back per
 admission, a slot offered again only
@@ -816,24 +818,24 @@ Every pass carries the admission epoch   chf_rayq_sched (``sched``)    smtbmc   
 A wake-up is never lost, and a parked    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
 ray is ready the cycle after it                                        yices       full proof
 (``f_wake_not_lost``, ``f_wake_held``)
-Each candidate of a step is folded at    chf_fold (``fold``)           abc pdr     full proof        pass   FOLD_T
+Each candidate of a step is folded at    chf_fold (``fold``)           abc pdr     full proof        pass   865 (88)
 most once, only if selected, and a
 complete step has folded all of them;
 the pending mask is the selected
 candidates not yet folded
 (``f_fold_once``, ``f_fold_selected``,
 ``f_fold_complete``, ``f_fold_pending``)
-The aperture written for the next step   chf_cone, arithmetic cut      smtbmc      k-induction, 8,   pass   CSTEP_T
+The aperture written for the next step   chf_cone, arithmetic cut      smtbmc      k-induction, 8,   pass   15 (1)
 never exceeds the step's own, a first    (``cone_step``)               yices       full proof
 step starts at 1.0, and t after a step
 that continues is at least t
 (``f_aperture_never_increases``,
 ``f_first_aperture``, ``f_early_t``)
-t written back is never below the        chf_cone, arithmetic cut      smtbmc      BMC, 64 cycles    pass   CT_T
+t written back is never below the        chf_cone, arithmetic cut      smtbmc      BMC, 64 cycles    pass   401 (49)
 step's t (``f_t_never_decreases`` and    (``cone_t``)                  yices       from reset
 the stage checks ``f_middle_t`` to
 ``f_last_t``)
-An MSHR is granted only when free or to  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass   MSHR_T
+An MSHR is granted only when free or to  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass   13 (1)
 the ray that reserved it, a reserved                                   yices       full proof
 MSHR holds nothing, one reservation per
 ray, one MSHR per key
@@ -844,7 +846,7 @@ ray, one MSHR per key
 A cache way of a set is held by at most  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass
 one fill or pinned line                                                yices       full proof
 (``f_way_exclusive``)
-Nothing is lost from a waiter mask: a    chf_bcache_waiters            smtbmc      k-induction, 10,  pass   WAIT_T
+Nothing is lost from a waiter mask: a    chf_bcache_waiters            smtbmc      k-induction, 10,  pass   293 (27)
 ray that joined a mask stays in one      (``waiters``)                 yices       full proof
 until it is woken, freed or reissued
 (``f_waiter_kept``)
@@ -854,7 +856,9 @@ woken in the next cycle
 (``f_wake_bound``)
 ======================================== ============================= =========== ================= ====== ========
 
-The whole target took TOTAL_T. The t property of the cone is bounded
+The processor times add up to about three minutes. A complete ``make formal``
+took 13 min 44 s of wall-clock time on the loaded machine, so the target of
+about eight minutes on four cores was not shown there. The t property of the cone is bounded
 because k-induction through the 46-cycle pipeline, whose longest side-band
 delay sits on a RAM, did not finish within ten minutes. The depth of 64
 cycles covers the reset and a full pass of the pipeline with a new record
@@ -864,6 +868,8 @@ in every cycle.
 ----------------
 
 The following table gives what each harness assumes of the unit's inputs.
+Every harness asserts reset in the first cycle, and except for the cone it
+leaves reset free afterwards.
 
 =========== ===================================================================
 Job         Assumptions
@@ -883,10 +889,10 @@ fold        Passes of a group are consecutive, of one slot and one kind, and
             with no group in the fold and no replay owed, and a replay starts
             only for a slot whose last group ended incomplete, with the mask
             it left.
-cone_step,  No copy token, and a record that steps has t at most tmax. The
-cone_t      multipliers, the square root and both reciprocal units are cut
-            points whose outputs are free in every cycle, so the proofs hold
-            whatever they compute.
+cone_step,  No copy token, and a record that steps has t at most tmax. Reset
+cone_t      is asserted in the first cycle only. The multipliers, the square
+            root and both reciprocal units are cut points whose outputs are
+            free in every cycle, so the proofs hold whatever they compute.
 mshr        A request that found a way names a key that no active MSHR of its
             kind holds and a way that the held mask of its set shows free.
             Fill ends name live MSHRs of their kind and never a poisoned one

@@ -5,11 +5,11 @@
 module fv_cone
   import chf_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            fold_valid_i,
-    input fold_t                           fold_i,
-    input epoch_params_t [MAX_EPOCHS-1:0]  params_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           fold_valid_i,
+    input fold_t                          fold_i,
+    input epoch_params_t [MAX_EPOCHS-1:0] params_i
 );
 
   localparam chf_cfg_t CFG = CHF_CFG_FORMAL;
@@ -22,9 +22,9 @@ module fv_cone
 
   always @(posedge clk_i) initial_q <= 1'b0;
 
+  // Reset in the first cycle only, which keeps the bounded check short
   always_comb begin
-    if (initial_q) assume (!rst_ni);
-    else assume (rst_ni);
+    assume (rst_ni != initial_q);
   end
 
   // ==========================================================================

@@ -5,22 +5,22 @@
 module fv_epoch
   import chf_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input scalars_t          scalars_i,
-    input logic              commit_i,
-    input logic       [15:0] ring_tail_i,
-    input logic              job_fetched_i,
-    input logic              lookup_valid_i,
-    input seq_t              lookup_seq_i,
-    input logic              ray_admit_i,
-    input epoch_t            ray_admit_epoch_i,
-    input logic              ray_free_i,
-    input epoch_t            ray_free_epoch_i,
-    input logic              job_ref_i,
-    input logic              job_unref_i,
-    input epoch_t            job_unref_epoch_i,
-    input logic              token_done_valid_i
+    input logic            clk_i,
+    input logic            rst_ni,
+    input scalars_t        scalars_i,
+    input logic            commit_i,
+    input logic     [15:0] ring_tail_i,
+    input logic            job_fetched_i,
+    input logic            lookup_valid_i,
+    input seq_t            lookup_seq_i,
+    input logic            ray_admit_i,
+    input epoch_t          ray_admit_epoch_i,
+    input logic            ray_free_i,
+    input epoch_t          ray_free_epoch_i,
+    input logic            job_ref_i,
+    input logic            job_unref_i,
+    input epoch_t          job_unref_epoch_i,
+    input logic            token_done_valid_i
 );
 
   localparam chf_cfg_t CFG = CHF_CFG_FORMAL;
@@ -35,30 +35,30 @@ module fv_epoch
 
   always @(posedge clk_i) initial_q <= 1'b0;
 
+  // Reset in the first cycle, and at any time later
   always_comb begin
     if (initial_q) assume (!rst_ni);
-    else assume (rst_ni);
   end
 
   // ==========================================================================
   // Unit
   // ==========================================================================
 
-  staging_t                          staging;
-  logic                              staging_busy;
-  logic                              commit_pending;
-  seq_t                              current_seq;
-  logic                              retire_valid;
-  seq_t                              retire_seq;
-  epoch_params_t [MAX_EPOCHS-1:0]    params;
-  logic          [            15:0]  fetch_ptr_q;
-  epoch_state_e                      lookup_state;
-  epoch_t                            lookup_slot;
-  logic                              token_request;
-  epoch_t                            token_epoch;
-  token_done_t                       token_done;
-  logic                              lookup_live_q;
-  epoch_t                            lookup_slot_q;
+  staging_t                       staging;
+  logic                           staging_busy;
+  logic                           commit_pending;
+  seq_t                           current_seq;
+  logic                           retire_valid;
+  seq_t                           retire_seq;
+  epoch_params_t [MAX_EPOCHS-1:0] params;
+  logic          [          15:0] fetch_ptr_q;
+  epoch_state_e                   lookup_state;
+  epoch_t                         lookup_slot;
+  logic                           token_request;
+  epoch_t                         token_epoch;
+  token_done_t                    token_done;
+  logic                           lookup_live_q;
+  epoch_t                         lookup_slot_q;
 
   always_comb begin
     staging         = '0;
@@ -132,9 +132,9 @@ module fv_epoch
   end
 
   // Copy tokens leave in index order, one sequence per commit
-  logic  token_busy_q;
+  logic   token_busy_q;
   epoch_t token_epoch_q;
-  inst_t token_index_q;
+  inst_t  token_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,8 +158,8 @@ module fv_epoch
       };
 
   // Reference counts seen by the environment
-  logic [3:0] rays_q [SLOTS];
-  logic [2:0] jobs_q [SLOTS];
+  logic [3:0] rays_q[SLOTS];
+  logic [2:0] jobs_q[SLOTS];
   logic [4:0] rays_total;
   logic [3:0] jobs_total;
 

@@ -28,9 +28,9 @@ module fv_fold
 
   always @(posedge clk_i) initial_q <= 1'b0;
 
+  // Reset in the first cycle, and at any time later
   always_comb begin
     if (initial_q) assume (!rst_ni);
-    else assume (rst_ni);
   end
 
   // ==========================================================================
@@ -58,14 +58,14 @@ module fv_fold
 
   // One pass group of a ray in the fold at a time, and a replay only of an
   // incomplete group with the mask it left
-  phase_e           phase_q   [RAYS];
-  logic [CANDS-1:0] pending_q [RAYS];
-  logic             open_q;
-  logic [2:0]       open_slot_q;
-  pass_kind_e       open_kind_q;
-  logic [2:0]       slot;
-  logic [2:0]       fold_slot;
-  logic             real_pass;
+  phase_e                 phase_q     [RAYS];
+  logic       [CANDS-1:0] pending_q   [RAYS];
+  logic                   open_q;
+  logic       [      2:0] open_slot_q;
+  pass_kind_e             open_kind_q;
+  logic       [      2:0] slot;
+  logic       [      2:0] fold_slot;
+  logic                   real_pass;
 
   assign slot      = dist_i.side.slot[2:0];
   assign fold_slot = fold.side.slot[2:0];
@@ -101,7 +101,8 @@ module fv_fold
     lane_repeat = 1'b0;
     for (int j = 0; j < LANES; j++) begin
       for (int k = j + 1; k < LANES; k++) begin
-        if (dist_i.lane[j].valid && dist_i.lane[k].valid && dist_i.lane[j].cand == dist_i.lane[k].cand)
+        if (dist_i.lane[j].valid && dist_i.lane[k].valid &&
+            dist_i.lane[j].cand == dist_i.lane[k].cand)
           lane_repeat = 1'b1;
       end
     end
@@ -138,7 +139,8 @@ module fv_fold
   for (genvar s = 0; s < RAYS; s++) begin : g_slot
     l_stored :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        phase_q[s] != PHASE_REPLAY || (pending_q[s] == (u_fold.step_selected_q[s] & ~u_fold.step_folded_q[s]) && pending_q[s] != '0));
+        phase_q[s] != PHASE_REPLAY || (pending_q[s] != '0 &&
+        pending_q[s] == (u_fold.step_selected_q[s] & ~u_fold.step_folded_q[s])));
 
     l_phase :
     assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q[s] != 2'd3);

@@ -24,8 +24,8 @@ module fv_mshr
     input logic                                  inval_i,
     input atlas_slot_t                           inval_slot_i,
     input logic        [       1:0]              request_i,
-    input logic        [       1:0][ RAY_W-1:0]  request_ray_i,
-    input logic        [       1:0][LINE_W-1:0]  request_key_i,
+    input logic        [       1:0][  RAY_W-1:0] request_ray_i,
+    input logic        [       1:0][ LINE_W-1:0] request_key_i,
     input logic        [       1:0][ENTRY_W-1:0] request_way_i,
     input logic        [       1:0]              request_found_i,
     input logic                                  full_waiting_i,
@@ -60,26 +60,26 @@ module fv_mshr
 
   always @(posedge clk_i) initial_q <= 1'b0;
 
+  // Reset in the first cycle, and at any time later
   always_comb begin
     if (initial_q) assume (!rst_ni);
-    else assume (rst_ni);
   end
 
   // ==========================================================================
   // Unit
   // ==========================================================================
 
-  logic       [ MSHRS-1:0]              reserve_open;
-  logic       [ MSHRS-1:0]              live;
-  logic       [ MSHRS-1:0]              filled;
-  logic       [ MSHRS-1:0]              active;
-  logic       [ MSHRS-1:0]              poisoned;
-  logic       [ MSHRS-1:0]              ind;
-  logic       [ MSHRS-1:0][LINE_W-1:0]  key;
-  logic       [ MSHRS-1:0][ENTRY_W-1:0] way;
-  logic       [CFG.ind_ways-1:0]        ind_held;
-  logic       [CFG.cache_ways-1:0]      brick_held;
-  logic       [       1:0][SET_W-1:0]   request_set;
+  logic [         MSHRS-1:0]              reserve_open;
+  logic [         MSHRS-1:0]              live;
+  logic [         MSHRS-1:0]              filled;
+  logic [         MSHRS-1:0]              active;
+  logic [         MSHRS-1:0]              poisoned;
+  logic [         MSHRS-1:0]              ind;
+  logic [         MSHRS-1:0][ LINE_W-1:0] key;
+  logic [         MSHRS-1:0][ENTRY_W-1:0] way;
+  logic [  CFG.ind_ways-1:0]              ind_held;
+  logic [CFG.cache_ways-1:0]              brick_held;
+  logic [               1:0][  SET_W-1:0] request_set;
 
   chf_bcache_mshr #(
       .CFG(CFG)

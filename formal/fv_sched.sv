@@ -5,25 +5,25 @@
 module fv_sched
   import chf_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      slot_write_i,
-    input issue_t                    slot_record_i,
-    input job_t                      slot_job_i,
-    input logic     [MAX_EPOCHS-1:0] epoch_live_i,
-    input logic                      token_request_i,
-    input epoch_t                    token_epoch_i,
-    input logic                      token_done_valid_i,
-    input inst_t                     token_index_i,
-    input logic                      token_last_i,
-    input logic     [           1:0] credit_i,
-    input logic                      wake_valid_i,
-    input logic     [           7:0] wake_mask_i,
-    input logic                      writeback_valid_i,
-    input writeback_t                writeback_i,
-    input logic                      slot_free_valid_i,
-    input slot_t                     slot_free_i,
-    input logic     [           3:0] job_aborted_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        slot_write_i,
+    input issue_t                      slot_record_i,
+    input job_t                        slot_job_i,
+    input logic       [MAX_EPOCHS-1:0] epoch_live_i,
+    input logic                        token_request_i,
+    input epoch_t                      token_epoch_i,
+    input logic                        token_done_valid_i,
+    input inst_t                       token_index_i,
+    input logic                        token_last_i,
+    input logic       [           1:0] credit_i,
+    input logic                        wake_valid_i,
+    input logic       [           7:0] wake_mask_i,
+    input logic                        writeback_valid_i,
+    input writeback_t                  writeback_i,
+    input logic                        slot_free_valid_i,
+    input slot_t                       slot_free_i,
+    input logic       [           3:0] job_aborted_i
 );
 
   localparam chf_cfg_t CFG = CHF_CFG_FORMAL;
@@ -38,19 +38,19 @@ module fv_sched
 
   always @(posedge clk_i) initial_q <= 1'b0;
 
+  // Reset in the first cycle, and at any time later
   always_comb begin
     if (initial_q) assume (!rst_ni);
-    else assume (rst_ni);
   end
 
   // ==========================================================================
   // Unit
   // ==========================================================================
 
-  logic                issue_valid;
-  issue_t              issue;
-  logic   [RAYS-1:0]   free;
-  token_done_t         token_done;
+  logic                   issue_valid;
+  issue_t                 issue;
+  logic        [RAYS-1:0] free;
+  token_done_t            token_done;
 
   chf_rayq_sched #(
       .CFG(CFG)
@@ -96,7 +96,8 @@ module fv_sched
   logic [RAYS-1:0] free_hot;
 
   always_comb begin
-    issue_hot = (issue_valid && issue.side.kind != PASS_TOKEN) ? RAYS'(1) << issue.side.slot[2:0] : '0;
+    issue_hot = (issue_valid && issue.side.kind != PASS_TOKEN) ?
+        RAYS'(1) << issue.side.slot[2:0] : '0;
     writeback_hot = writeback_valid_i ? RAYS'(1) << writeback_i.slot[2:0] : '0;
     done_hot = (writeback_valid_i && writeback_i.action == WB_DONE) ? writeback_hot : '0;
     free_hot = slot_free_valid_i ? RAYS'(1) << slot_free_i[2:0] : '0;
@@ -135,7 +136,8 @@ module fv_sched
       assume (token_epoch_i[1] == 1'b0);
       assume (7'(credit_i) <= spent_q);
       // One write-back per pass, and a free only after the result
-      assume (!writeback_valid_i || (writeback_i.slot[7:3] == '0 && flight_q[writeback_i.slot[2:0]]));
+      assume (!writeback_valid_i ||
+          (writeback_i.slot[7:3] == '0 && flight_q[writeback_i.slot[2:0]]));
       assume (!slot_free_valid_i || (slot_free_i[7:3] == '0 && writing_q[slot_free_i[2:0]]));
     end
   end

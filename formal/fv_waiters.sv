@@ -55,9 +55,9 @@ module fv_waiters
 
   always @(posedge clk_i) initial_q <= 1'b0;
 
+  // Reset in the first cycle, and at any time later
   always_comb begin
     if (initial_q) assume (!rst_ni);
-    else assume (rst_ni);
   end
 
   // ==========================================================================
@@ -66,7 +66,7 @@ module fv_waiters
 
   // An MSHR is allocated, then filled and pinned until released, or
   // poisoned and drained when its fill ends
-  mshr_state_e             state_q [MSHRS];
+  mshr_state_e             state_q[MSHRS];
   logic        [MSHRS-1:0] ind_q;
   logic        [MSHRS-1:0] filled;
 
@@ -184,7 +184,8 @@ module fv_waiters
         assume (!merge_i[r] || merge_target_i[r] != '0);
       end
       assume (!reserve_i || pick_valid);
-      assume (!look_brick_i || started_q[look_brick_ray_i] || (issue_i && issue_ray_i == look_brick_ray_i));
+      assume (!look_brick_i || started_q[look_brick_ray_i] ||
+          (issue_i && issue_ray_i == look_brick_ray_i));
     end
   end
 
@@ -213,7 +214,8 @@ module fv_waiters
       (u_waiters.waiter_joined_q & ~live_waiting) == '0);
 
   l_started :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (u_waiters.waiter_joined_q & started_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_waiters.waiter_joined_q & started_q) == '0);
 
   logic unused;
   assign unused = ^{waiting};
