@@ -917,3 +917,8 @@ cover. No cover trace shows that every assumption leaves the properties
 reachable. The reach of one property was checked by hand: ``f_way_exclusive``
 fails within four cycles once the way assumption of the indirection request
 is removed.
+
+In simulation the properties were run by the unit tests of chf_epoch,
+chf_rayq, chf_fold, chf_cone and chf_bcache in the full build (and the formal
+build where a unit test has one), which pass. The top-level tests and the
+layout build of the chf_bcache unit test have not yet been run with them.
