@@ -919,6 +919,6 @@ fails within four cycles once the way assumption of the indirection request
 is removed.
 
 In simulation the properties were run by the unit tests of chf_epoch,
-chf_rayq, chf_fold, chf_cone and chf_bcache in the full build (and the formal
-build where a unit test has one), which pass. The top-level tests and the
-layout build of the chf_bcache unit test have not yet been run with them.
+chf_rayq, chf_fold, chf_cone and chf_bcache on the builds that those tests
+use, which pass, except that the layout build of the chf_bcache test has not
+been run with them. The top-level tests have not yet been run with them.

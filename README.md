@@ -143,7 +143,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - `make formal` proves its properties per unit under assumptions on the
   unit's inputs. The t property of chf_cone is a bounded proof (BMC, 64
   cycles), monotonic t and aperture are proved for each step and not across
-  the cone RAM, and no cover trace checks the assumptions for vacuity.
+  the cone RAM, and no cover trace checks the assumptions for vacuity. The
+  top-level tests have not yet been run with the new properties.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
   4 LSB (96.9%). The two models part at t of about 0.1, with d / (2 d_prev)
   between 0.32 and 0.49, through a small difference in d, not at the y and h
