@@ -59,6 +59,21 @@ soak:
 	python3 scripts/regress.py --jobs $(JOBS) --timeout $(SOAK_TIMEOUT) --list soak.list
 
 # ============================================================================
+# Coverage
+# ============================================================================
+
+COV_TIMEOUT ?= 1200
+
+.PHONY: coverage
+
+coverage:
+	rm -rf build/cov/log
+	@mkdir -p build/cov
+	set -o pipefail; python3 scripts/regress.py --jobs $(JOBS) --timeout $(COV_TIMEOUT) --coverage \
+	  | tee build/cov/regress.log
+	python3 scripts/coverage.py
+
+# ============================================================================
 # Elaboration
 # ============================================================================
 

@@ -254,6 +254,10 @@ abort_unfetched      Abort before fetch, a later ABORT replacing an earlier one,
                      completed job
 abort_commit_pending Four live slots held by jobs whose results cannot be written, a COMMIT
                      during the abort of the oldest job is held pending, then taken
+abort_close          Jobs of six rays whose ray and list reads are released together, with
+                     the ABORT write moved one cycle per trial over 48 trials across the
+                     admissions. Trials must fall on both sides of the closing of admission,
+                     told apart by the number of rays with a result
 invalidate           A brick set and its indirection entries rewritten after the epoch that
                      reached them retired, named in the next epoch's invalidate list and line
                      range, no read of them while no live epoch reaches them
@@ -287,6 +291,8 @@ mshr_full         Sixteen instances of four large assets under a 600-cycle laten
                   than 16 brick fills outstanding
 four_miss         Four overlapping instances of four assets, so that one pass misses on four
                   bricks, first with a single ray on a cold cache
+reads_full        Brick fills held until the MSHR file is full, then the ray and list
+                  reads of three more jobs held, so that 32 reads are outstanding
 perf              Step rate at the target conditions (section 5)
 commit_perf       Commit latency and throughput around a commit (section 5)
 overlap_perf      Step rate on the baked case ``overlap.scene`` in a steady window, with

@@ -14,6 +14,8 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path("build")
 TOP_BUILDS = ["full", "stripped"]
 COMPILE_TIMEOUT = 1800
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+coverage = False
 
 
 def read_list(path, default):
@@ -47,6 +49,8 @@ def compile_bench(name, build, files, top, jobs):
         "--Mdir", str(mdir), "--top-module", top, "-o", top,
         "-f", str(flist), "-f", str(files),
     ]
+    if coverage:
+        command += COVERAGE_FLAGS
     try:
         with log.open("w") as out:
             result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -67,6 +71,8 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
             str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
             f"+seed={seed}", *plusargs,
         ]
+        if coverage:
+            command.append(f"+verilator+coverage+file+{log.with_suffix('.dat')}")
     try:
         with log.open("w") as out:
             result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -102,6 +108,8 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
 def unit_plan(name):
     directory = Path("dv") / "unit" / name
     if (directory / "run").is_file():
+        if coverage:
+            return []
         log = BUILD / "log" / name / "script" / "run.log"
         return [(name, "script", None, None, [("1", [str(directory / "run")], log, None)])]
     builds = read_list(directory / "builds", ["full"])
@@ -120,6 +128,9 @@ def top_plan(builds, tests):
         for test, seed, extra, only, post in tests:
             if only and build not in only:
                 continue
+            if BUILD != Path("build"):
+                extra = [arg.replace("build/", f"{BUILD}/") for arg in extra]
+                post = post and post.replace("build/", f"{BUILD}/")
             log = BUILD / "log" / "top" / build / f"{test}_seed{seed}_{len(runs)}.log"
             if post:
                 post = post.replace("{build}", build)
@@ -159,40 +170,46 @@ def execute(plan, jobs, timeout):
     known = known_failures()
     compile_jobs = max(1, min(len(plan), jobs // 2))
 
-    # Compiles run side by side, each with its share of the cores
-    with concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as pool:
-        binaries = [pool.submit(compile_bench, name, build, files, top,
-                                max(1, jobs // compile_jobs))
-                    for name, build, files, top, runs in plan]
-        binaries = [future.result() for future in binaries]
+    # Compiles run side by side, each with its share of the cores, the
+    # top-level benches first because they take longest. A bench's runs
+    # start as soon as its own compile is done.
+    order = sorted(range(len(plan)), key=lambda index: plan[index][0] != "top")
+    compiler = concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs)
+    compiles = {compiler.submit(compile_bench, *plan[index][:4], max(1, jobs // compile_jobs)): index
+                for index in order}
 
-    futures = []
+    futures = [[] for _ in plan]
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for (name, build, files, top, runs), (binary, problem) in zip(plan, binaries):
-            print(f"BUILD {name} {build}", flush=True)
+        for done in concurrent.futures.as_completed(compiles):
+            index = compiles[done]
+            name, build, files, top, runs = plan[index]
+            binary, problem = done.result()
             for seed, plusargs, log, post in runs:
                 test = plusargs[0].split("=", 1)[1] if plusargs and plusargs[0].startswith("+test=") else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
                 reason = known.get((name, build, test)) or known.get((name, "*", test))
                 if binary is None:
-                    futures.append((label, log, None, problem, reason))
+                    futures[index].append((label, log, None, problem, reason))
                 else:
-                    futures.append((label, log, pool.submit(run_bench, binary, seed,
-                                                            plusargs, log, timeout, post),
-                                    None, reason))
-        for label, log, future, problem, reason in futures:
-            if future is not None:
-                problem = future.result()
-            if problem is None:
-                passed += 1
-                note = " (listed as a known failure, now passes)" if reason else ""
-                print(f"PASS {label}{note}")
-            elif reason is not None:
-                known_failed += 1
-                print(f"KNOWN {label}: {problem} ({log}); known issue: {reason}")
-            else:
-                failed += 1
-                print(f"FAIL {label}: {problem} ({log})")
+                    futures[index].append((label, log, pool.submit(run_bench, binary, seed,
+                                                                   plusargs, log, timeout, post),
+                                           None, reason))
+        compiler.shutdown()
+        for (name, build, files, top, runs), bench in zip(plan, futures):
+            print(f"BUILD {name} {build}", flush=True)
+            for label, log, future, problem, reason in bench:
+                if future is not None:
+                    problem = future.result()
+                if problem is None:
+                    passed += 1
+                    note = " (listed as a known failure, now passes)" if reason else ""
+                    print(f"PASS {label}{note}")
+                elif reason is not None:
+                    known_failed += 1
+                    print(f"KNOWN {label}: {problem} ({log}); known issue: {reason}")
+                else:
+                    failed += 1
+                    print(f"FAIL {label}: {problem} ({log})")
     if known_failed:
         print(f"{known_failed} known failures, each listed in dv/known_failures.list")
     return passed, failed
@@ -209,8 +226,14 @@ def main():
     parser.add_argument("--plusargs", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage into build/cov")
     args = parser.parse_args()
     os.chdir(ROOT)
+    if args.coverage:
+        global BUILD, coverage
+        BUILD = Path("build") / "cov"
+        coverage = True
 
     extra = args.plusargs.split()
     missing = 0

@@ -59,6 +59,7 @@ endclass
 `include "chf_tests_protocol.svh"
 `include "chf_tests_review.svh"
 `include "chf_tests_stress.svh"
+`include "chf_tests_cover.svh"
 
 // ============================================================================
 // Test selection
@@ -73,6 +74,7 @@ function automatic chf_test create_test(string name);
   if (test == null) test = create_protocol_test(name);
   if (test == null) test = create_review_test(name);
   if (test == null) test = create_stress_test(name);
+  if (test == null) test = create_cover_test(name);
   if (test == null && name == "scene") begin
     chf_scene_test scene;
     scene = new(name);
