@@ -760,3 +760,59 @@ of a waiting job. ``stress`` also
 finds a job that names a retired epoch and is aborted before fetch
 completing as ABORTED instead of EPOCH_RETIRED. Each of these tests stays
 in the regression as a known failure.
+
+10 Coverage
+===========
+
+``make coverage`` builds every unit testbench and the top level with
+Verilator line and user coverage (``--coverage-line --coverage-user``) into
+``build/cov``, runs the same lists as ``make test`` there, and merges the data
+file of every run with ``verilator_coverage``. ``scripts/coverage.py`` counts
+the line and branch points of each directory of ``rtl/`` from the merged file.
+A point counts as reached when any instance, parameter set or build reaches
+it, so the unit suites' layout and formal configurations add to the full and
+stripped builds. Verilator gives a branch point to each arm of a conditional
+operator and of some if statements, and a line point to every other block,
+the arms of the remaining if and case statements among them. Code that no
+build elaborates has no point.
+
+The target fails when a run wrote no data file (a run listed as a known
+failure is reported instead, because an aborted run writes none), a line of
+the merged file does not parse, a file of ``rtl/chf_full.f`` or
+``rtl/chf_stripped.f`` has no point, an exclusion matches no point, a cover
+group of section 4 has no bin or a ``stress`` counter was never printed, or a
+unit is below 90% of its line or branch points. Every exclusion sits in
+``dv/coverage/exclusions.txt`` with its reason. The report lists every cover
+group bin, cover property and ``stress`` counter that was not reached, and
+every missed point. It is written to ``build/cov/report.txt``, and the
+annotated sources to ``build/cov/annotated``.
+
+The tests ``reads_full`` and ``abort_close`` target the two cases that the
+regression had not reached: 32 reads outstanding (``c_reads_full``) and an
+ABORT in the cycle in which its job closes admission.
+
+10.1 Status
+-----------
+
+No run of ``make coverage`` has finished yet, so this section gives no line
+or branch figure and no measured status of the cover points. The first run
+(JOBS=4, on a host shared with other builds) passed the 1,800-second compile
+limit of ``scripts/regress.py`` on both top-level builds, and its unit
+benches were still building at the time of writing. ``reads_full`` and
+``abort_close`` have not been run. Until a run finishes, the status of the
+cover points is the one given in section 9.
+
+The following table gives the cost of coverage instrumentation, measured on
+the ``box`` unit testbench (one build, three seeds) with ``scripts/regress.py``.
+
+=============================== ============ =============
+Quantity                        make test    make coverage
+=============================== ============ =============
+CPU time, build and runs        55 s         80 s
+CPU time of the runs            2.4 s        2.6 s
+=============================== ============ =============
+
+``make coverage`` runs the lists of ``make test`` and stops on any failing
+test, so CI can run it in place of ``make test``. The cost of coverage in CI
+is then the instrumentation overhead of the build and the runs, not a second
+regression.

@@ -153,10 +153,10 @@ def main():
     for name, first, last, reason, used in exclusions:
         if not used:
             fail(problems, f"exclusion {name}:{first}-{last} matches no coverage point")
-    for flist in FILE_LISTS:
-        for name in list_files(flist):
-            if name not in seen_files and not name.endswith("_pkg.sv"):
-                fail(problems, f"{name} has no coverage points")
+    shipped = sorted({name for flist in FILE_LISTS for name in list_files(flist)})
+    for name in shipped:
+        if name not in seen_files and not name.endswith("_pkg.sv"):
+            fail(problems, f"{name} has no coverage points")
 
     # Per unit figures
     say(f"{'Unit':<12} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")

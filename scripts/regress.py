@@ -170,46 +170,40 @@ def execute(plan, jobs, timeout):
     known = known_failures()
     compile_jobs = max(1, min(len(plan), jobs // 2))
 
-    # Compiles run side by side, each with its share of the cores, the
-    # top-level benches first because they take longest. A bench's runs
-    # start as soon as its own compile is done.
-    order = sorted(range(len(plan)), key=lambda index: plan[index][0] != "top")
-    compiler = concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs)
-    compiles = {compiler.submit(compile_bench, *plan[index][:4], max(1, jobs // compile_jobs)): index
-                for index in order}
+    # Compiles run side by side, each with its share of the cores
+    with concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as pool:
+        binaries = [pool.submit(compile_bench, name, build, files, top,
+                                max(1, jobs // compile_jobs))
+                    for name, build, files, top, runs in plan]
+        binaries = [future.result() for future in binaries]
 
-    futures = [[] for _ in plan]
+    futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for done in concurrent.futures.as_completed(compiles):
-            index = compiles[done]
-            name, build, files, top, runs = plan[index]
-            binary, problem = done.result()
+        for (name, build, files, top, runs), (binary, problem) in zip(plan, binaries):
+            print(f"BUILD {name} {build}", flush=True)
             for seed, plusargs, log, post in runs:
                 test = plusargs[0].split("=", 1)[1] if plusargs and plusargs[0].startswith("+test=") else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
                 reason = known.get((name, build, test)) or known.get((name, "*", test))
                 if binary is None:
-                    futures[index].append((label, log, None, problem, reason))
+                    futures.append((label, log, None, problem, reason))
                 else:
-                    futures[index].append((label, log, pool.submit(run_bench, binary, seed,
-                                                                   plusargs, log, timeout, post),
-                                           None, reason))
-        compiler.shutdown()
-        for (name, build, files, top, runs), bench in zip(plan, futures):
-            print(f"BUILD {name} {build}", flush=True)
-            for label, log, future, problem, reason in bench:
-                if future is not None:
-                    problem = future.result()
-                if problem is None:
-                    passed += 1
-                    note = " (listed as a known failure, now passes)" if reason else ""
-                    print(f"PASS {label}{note}")
-                elif reason is not None:
-                    known_failed += 1
-                    print(f"KNOWN {label}: {problem} ({log}); known issue: {reason}")
-                else:
-                    failed += 1
-                    print(f"FAIL {label}: {problem} ({log})")
+                    futures.append((label, log, pool.submit(run_bench, binary, seed,
+                                                            plusargs, log, timeout, post),
+                                    None, reason))
+        for label, log, future, problem, reason in futures:
+            if future is not None:
+                problem = future.result()
+            if problem is None:
+                passed += 1
+                note = " (listed as a known failure, now passes)" if reason else ""
+                print(f"PASS {label}{note}")
+            elif reason is not None:
+                known_failed += 1
+                print(f"KNOWN {label}: {problem} ({log}); known issue: {reason}")
+            else:
+                failed += 1
+                print(f"FAIL {label}: {problem} ({log})")
     if known_failed:
         print(f"{known_failed} known failures, each listed in dv/known_failures.list")
     return passed, failed

@@ -69,7 +69,8 @@ it needs and runs the same command.
 
 Other targets: `make top TEST=<name> SEED=<n> BUILD=<build>` runs one
 top-level test, `make perf` the long performance runs, `make soak` sixteen
-long seeds of the stress test, `make model` the Murphi models (needs the
+long seeds of the stress test, `make coverage` the regression with line and
+branch coverage and its report per unit, `make model` the Murphi models (needs the
 Debian package rumur), `make synth-unit UNIT=<unit>` one unit through ASAP7
 synthesis and timing, `make synth` and `make pnr` the full design and the
 layout build. Synthesis keeps the unit hierarchy and reports the worst path
@@ -138,16 +139,18 @@ Each line is a missed target, a check not yet run, or a known weakness.
   the final merge, and chf_fold was not rerun.
 - `make pnr` has not been run. The netlist reset check in Icarus has not
   been run.
-- Coverage, formal (SymbiYosys) and mutant targets are not yet part of the
-  build. Assertions sit inside `ifndef SYNTHESIS`, which read_slang defines,
+- Formal (SymbiYosys) and mutant targets are not yet part of the build.
+  `make coverage` has not yet finished a complete run, so its figures are
+  not known (test plan, section 10). Assertions sit inside `ifndef SYNTHESIS`, which read_slang defines,
   so a formal flow needs its own guard for the one-expression properties.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
   4 LSB (96.9%). The two models part at t of about 0.1, with d / (2 d_prev)
   between 0.32 and 0.49, through a small difference in d, not at the y and h
   rule's discontinuity.
-- No test has reached 32 reads outstanding (cover `c_reads_full`, 21 seen),
-  and an abort in the cycle in which a job closes its admission is not
-  reached by any test.
+- No test has yet been seen to reach 32 reads outstanding (cover
+  `c_reads_full`, 21 seen), or an abort in the cycle in which a job closes
+  its admission. The tests `reads_full` and `abort_close` target them but
+  have not yet been run.
 - The directed tests of the protocol model cases (`proto_c1` to `proto_c5`)
   have only been run against the fixed design. The pipeline model does not
   include pinned lines.
