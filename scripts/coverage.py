@@ -14,6 +14,7 @@ COV = Path("build") / "cov"
 EXCLUSIONS = Path("dv") / "coverage" / "exclusions.txt"
 PLAN = Path("doc") / "test_plan.rst"
 FILE_LISTS = [Path("rtl") / "chf_full.f", Path("rtl") / "chf_stripped.f"]
+HARNESS = ("dv/tb/", "dv/top/")
 TARGET = 90.0
 KINDS = ("line", "branch")
 
@@ -129,9 +130,9 @@ def main():
         if name.startswith("rtl/") and kind in KINDS:
             key = (name, int(fields["l"]), fields.get("n"), kind, fields.get("o"))
             rtl[key] = rtl.get(key, 0) + count
-        elif name.startswith("dv/") and kind == "covergroup":
+        elif name.startswith(HARNESS) and kind == "covergroup":
             cover[fields["h"]] += count
-        elif name.startswith("dv/") and kind == "user":
+        elif name.startswith(HARNESS) and kind == "user":
             cover[fields["h"].split(".")[-1]] += count
 
     totals = defaultdict(lambda: [0, 0])
