@@ -797,8 +797,8 @@ ABORT in the cycle in which its job closes admission.
 No run of ``make coverage`` has finished yet, so this section gives no line
 or branch figure and no measured status of the cover points. The first run
 (JOBS=4, on a host shared with other builds) passed the 1,800-second compile
-limit of ``scripts/regress.py`` on both top-level builds, and its unit
-benches were still building at the time of writing. ``reads_full`` and
+limit of ``scripts/regress.py`` on both top-level builds, and it was stopped
+before its unit benches had finished. ``reads_full`` and
 ``abort_close`` have not been run. Until a run finishes, the status of the
 cover points is the one given in section 9.
 
