@@ -254,6 +254,10 @@ abort_unfetched      Abort before fetch, a later ABORT replacing an earlier one,
                      completed job
 abort_commit_pending Four live slots held by jobs whose results cannot be written, a COMMIT
                      during the abort of the oldest job is held pending, then taken
+abort_close          Jobs of six rays whose ray and list reads are released together, with
+                     the ABORT write moved one cycle per trial over 48 trials across the
+                     admissions. Trials must fall on both sides of the closing of admission,
+                     told apart by the number of rays with a result
 invalidate           A brick set and its indirection entries rewritten after the epoch that
                      reached them retired, named in the next epoch's invalidate list and line
                      range, no read of them while no live epoch reaches them
@@ -287,6 +291,8 @@ mshr_full         Sixteen instances of four large assets under a 600-cycle laten
                   than 16 brick fills outstanding
 four_miss         Four overlapping instances of four assets, so that one pass misses on four
                   bricks, first with a single ray on a cold cache
+reads_full        Brick fills held until the MSHR file is full, then the ray and list
+                  reads of three more jobs held, so that 32 reads are outstanding
 perf              Step rate at the target conditions (section 5)
 commit_perf       Commit latency and throughput around a commit (section 5)
 overlap_perf      Step rate on the baked case ``overlap.scene`` in a steady window, with
@@ -922,3 +928,59 @@ In simulation the properties were run by the unit tests of chf_epoch,
 chf_rayq, chf_fold, chf_cone and chf_bcache on the builds that those tests
 use, which pass, except that the layout build of the chf_bcache test has not
 been run with them. The top-level tests have not yet been run with them.
+
+11 Coverage
+===========
+
+``make coverage`` builds every unit testbench and the top level with
+Verilator line and user coverage (``--coverage-line --coverage-user``) into
+``build/cov``, runs the same lists as ``make test`` there, and merges the data
+file of every run with ``verilator_coverage``. ``scripts/coverage.py`` counts
+the line and branch points of each directory of ``rtl/`` from the merged file.
+A point counts as reached when any instance, parameter set or build reaches
+it, so the unit suites' layout and formal configurations add to the full and
+stripped builds. Verilator gives a branch point to each arm of a conditional
+operator and of some if statements, and a line point to every other block,
+the arms of the remaining if and case statements among them. Code that no
+build elaborates has no point.
+
+The target fails when a run wrote no data file (a run listed as a known
+failure is reported instead, because an aborted run writes none), a line of
+the merged file does not parse, a file of ``rtl/chf_full.f`` or
+``rtl/chf_stripped.f`` has no point, an exclusion matches no point, a cover
+group of section 4 has no bin or a ``stress`` counter was never printed, or a
+unit is below 90% of its line or branch points. Every exclusion sits in
+``dv/coverage/exclusions.txt`` with its reason. The report lists every cover
+group bin, cover property and ``stress`` counter that was not reached, and
+every missed point. It is written to ``build/cov/report.txt``, and the
+annotated sources to ``build/cov/annotated``.
+
+The tests ``reads_full`` and ``abort_close`` target the two cases that the
+regression had not reached: 32 reads outstanding (``c_reads_full``) and an
+ABORT in the cycle in which its job closes admission.
+
+11.1 Status
+-----------
+
+No run of ``make coverage`` has finished yet, so this section gives no line
+or branch figure and no measured status of the cover points. The first run
+(JOBS=4, on a host shared with other builds) passed the 1,800-second compile
+limit of ``scripts/regress.py`` on both top-level builds, and it was stopped
+before its unit benches had finished. ``reads_full`` and
+``abort_close`` have not been run. Until a run finishes, the status of the
+cover points is the one given in section 9.
+
+The following table gives the cost of coverage instrumentation, measured on
+the ``box`` unit testbench (one build, three seeds) with ``scripts/regress.py``.
+
+=============================== ============ =============
+Quantity                        make test    make coverage
+=============================== ============ =============
+CPU time, build and runs        55 s         80 s
+CPU time of the runs            2.4 s        2.6 s
+=============================== ============ =============
+
+``make coverage`` runs the lists of ``make test`` and stops on any failing
+test, so CI can run it in place of ``make test``. The cost of coverage in CI
+is then the instrumentation overhead of the build and the runs, not a second
+regression.

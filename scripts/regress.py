@@ -14,6 +14,8 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path("build")
 TOP_BUILDS = ["full", "stripped"]
 COMPILE_TIMEOUT = 1800
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+coverage = False
 
 
 def read_list(path, default):
@@ -47,6 +49,8 @@ def compile_bench(name, build, files, top, jobs):
         "--Mdir", str(mdir), "--top-module", top, "-o", top,
         "-f", str(flist), "-f", str(files),
     ]
+    if coverage:
+        command += COVERAGE_FLAGS
     try:
         with log.open("w") as out:
             result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -67,6 +71,8 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
             str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
             f"+seed={seed}", *plusargs,
         ]
+        if coverage:
+            command.append(f"+verilator+coverage+file+{log.with_suffix('.dat')}")
     try:
         with log.open("w") as out:
             result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -102,6 +108,8 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
 def unit_plan(name):
     directory = Path("dv") / "unit" / name
     if (directory / "run").is_file():
+        if coverage:
+            return []
         log = BUILD / "log" / name / "script" / "run.log"
         return [(name, "script", None, None, [("1", [str(directory / "run")], log, None)])]
     builds = read_list(directory / "builds", ["full"])
@@ -120,6 +128,9 @@ def top_plan(builds, tests):
         for test, seed, extra, only, post in tests:
             if only and build not in only:
                 continue
+            if BUILD != Path("build"):
+                extra = [arg.replace("build/", f"{BUILD}/") for arg in extra]
+                post = post and post.replace("build/", f"{BUILD}/")
             log = BUILD / "log" / "top" / build / f"{test}_seed{seed}_{len(runs)}.log"
             if post:
                 post = post.replace("{build}", build)
@@ -209,8 +220,14 @@ def main():
     parser.add_argument("--plusargs", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage into build/cov")
     args = parser.parse_args()
     os.chdir(ROOT)
+    if args.coverage:
+        global BUILD, coverage
+        BUILD = Path("build") / "cov"
+        coverage = True
 
     extra = args.plusargs.split()
     missing = 0
