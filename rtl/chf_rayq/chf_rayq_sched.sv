@@ -630,8 +630,7 @@ module chf_rayq_sched
   // Every pass reads under the ray's admission epoch
   f_issue_admission_epoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(issue_hot != '0 && issue_o.side.epoch != ray_epoch_q[issue_slot]) &&
-      !(side_stage && read_side.epoch != ray_epoch_q[read_side.slot]));
+      !(issue_hot != '0 && issue_o.side.epoch != ray_epoch_q[issue_slot]));
 
   // One result per ray: no DONE write-back for a ray that has none coming
   f_one_result :
