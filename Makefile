@@ -17,7 +17,7 @@ REGRESS        := python3 scripts/regress.py --jobs $(JOBS) --timeout $(TIMEOUT)
 
 SOAK_TIMEOUT ?= 3600
 
-.PHONY: ci lint test elab model perf soak top clean
+.PHONY: ci lint test elab model perf soak top mutants clean
 
 # ============================================================================
 # CI
@@ -66,6 +66,15 @@ elab: $(addprefix elab-,$(SHIPPED_BUILDS))
 
 elab-%:
 	scripts/elab.sh $*
+
+# ============================================================================
+# Mutation check
+# ============================================================================
+
+MUTANT_TIMEOUT ?= 300
+
+mutants:
+	python3 scripts/mutants.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 # ============================================================================
 # Models and housekeeping

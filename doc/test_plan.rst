@@ -211,6 +211,8 @@ irq               JOB_DONE without and with enable, irq after the status respons
 single_job        One job of 32 rays on a random scene
 multi_job         Six jobs of 16, 0, 24, 1, 40 and 8 rays
 ring_wrap         Eleven jobs on a ring of four entries, posted one at a time
+ring_pair         Six jobs on a ring of two entries (RING_SIZE 1), posted one at a time,
+                  so that the ring index and the job slot part after the second job
 ring_enable       No traffic with CONTROL.ENABLE clear, ENABLE cleared with jobs in flight
 cand_counts       Lists of every count from 0 to 8
 split_replay      Seven instances sharing one brick set, so that seven-candidate steps take
@@ -754,3 +756,78 @@ of a waiting job. ``stress`` also
 finds a job that names a retired epoch and is aborted before fetch
 completing as ABORTED instead of EPOCH_RETIRED. Each of these tests stays
 in the regression as a known failure.
+
+10 Mutation check
+=================
+
+``make mutants`` plants 30 one-line faults in copies of the RTL and runs each
+against the test that must catch it. The faults are deliberate test bugs.
+None of them is a build option, and the sources in ``rtl/`` are never
+changed. The table ``dv/mutants/mutants.tsv`` holds one fault a row with its
+file, the old text, the new text, the killing test, its seed and the result.
+
+10.1 Draw
+---------
+
+``scripts/mutants.py --pool <folder>`` writes two pools from the files of
+``rtl/chf_*/`` and ``rtl/common/``, without the packages and the macro
+models. A pool line is a line of logic outside the assertion section whose
+text appears exactly once in its file. A condition, a select, a line with a
+Boolean or comparison operator and an assignment to a handshake, state,
+count or pointer signal goes in the control pool, and every other
+assignment in the data pool. Fifteen lines were drawn from each pool with
+the commands below. The pools as drawn are kept beside the table.
+
+.. code-block:: sh
+
+   shuf -n 15 --random-source=<(yes chiffonade-mutants) dv/mutants/pool_control.txt
+   shuf -n 15 --random-source=<(yes chiffonade-mutants) dv/mutants/pool_data.txt
+
+10.2 Run
+--------
+
+The script copies ``rtl/`` and ``dv/`` under ``build/mutants/<id>``, replaces
+the old text by the new text and builds the killing bench with
+``-CFLAGS -O1``. The old text must match exactly one whole line of its
+file, so an edit of that line makes the check fail rather than skip it.
+Every bench is first built and run on the unmutated sources with the same
+seed, and it must pass there.
+
+A mutant is killed when the run prints a failing check, a failed assertion
+or the cycle watchdog of the bench. A build error, a wall-clock time-out of
+``MUTANT_TIMEOUT`` seconds (300 by default), a crash and a model that does
+not settle are failures of the target, not kills. The target passes when
+every mutant is killed, or at most two are waived, each with its reason in
+the result column.
+
+10.3 Results
+------------
+
+Every mutant except M24 and M29 has its killing test on a unit bench. The
+following table counts the mutants by killing test.
+
+=================== ======= ======= ==========================================
+Killing test        Control Data    Kind of kill
+=================== ======= ======= ==========================================
+unit/rayq           5       4       Failing checks, prefetch assertions
+unit/result         4       1       Failing checks, result queue assertions
+unit/bcache         1       4       Failing checks, MSHR and pin assertions
+unit/regs           1       1       Failing checks
+unit/fold           1       1       Failing checks
+unit/box            1       1       Failing checks, lane assertion
+unit/xform          0       1       Failing checks
+unit/cone           1       0       Failing checks
+unit/ram            1       0       Failing checks
+top/ring_pair       0       1       Failing checks
+waived              0       1       Equivalent, see the table
+=================== ======= ======= ==========================================
+
+M24 takes the job slot from the ring index instead of the job counter. The
+two agree in their low bits on every ring of four or more entries, so the
+rayq bench (a ring of 16) passes with seeds 1 to 5. ``ring_pair`` was added
+for it, on a ring of two entries. M29 changes the default of a structure
+whose fields are all assigned after it, so it is equivalent and waived. An
+eqy run (``sat`` at depth 5) on ``chf_rayq_sched`` splits the module into
+14,420 partitions and did not finish within the time of the target. The
+script also runs eqy on a row whose result is ``equivalent``, but no row
+uses that today.

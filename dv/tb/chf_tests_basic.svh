@@ -289,6 +289,10 @@ class chf_jobs_test extends chf_test;
         counts    = '{6, 9, 4, 12, 7, 5, 10, 3, 8, 6, 11};
         ring_log2 = 2;
       end
+      "ring_pair": begin
+        counts    = '{5, 8, 3, 6, 4, 7};
+        ring_log2 = 1;
+      end
       default: counts = '{16};
     endcase
     budget = 400000;
@@ -296,7 +300,7 @@ class chf_jobs_test extends chf_test;
 
   virtual task run();
     setup_scene(8, 2, 1, 48, ring_log2);
-    if (name == "ring_wrap") begin
+    if (name inside {"ring_wrap", "ring_pair"}) begin
       // Posted one at a time so that RING_TAIL wraps while jobs run
       env.enable(1);
       foreach (counts[i]) begin
@@ -779,7 +783,7 @@ function automatic chf_test create_basic_test(string name);
       test = new(name);
       return test;
     end
-    "single_job", "multi_job", "ring_wrap": begin
+    "single_job", "multi_job", "ring_wrap", "ring_pair": begin
       chf_jobs_test test;
       test = new(name);
       return test;
