@@ -818,7 +818,7 @@ unit/box            1       1       Failing checks, lane assertion
 unit/xform          0       1       Failing checks
 unit/cone           1       0       Failing checks
 unit/ram            1       0       Failing checks
-top/ring_pair       0       1       Failing checks
+top/ring_pair       0       1       Cycle watchdog
 waived              0       1       Equivalent, see the table
 =================== ======= ======= ==========================================
 
@@ -829,5 +829,19 @@ for it, on a ring of two entries. M29 changes the default of a structure
 whose fields are all assigned after it, so it is equivalent and waived. An
 eqy run (``sat`` at depth 5) on ``chf_rayq_sched`` splits the module into
 14,420 partitions and did not finish within the time of the target. The
-script also runs eqy on a row whose result is ``equivalent``, but no row
-uses that today.
+script runs eqy on a row whose result is ``equivalent``. No row uses it
+today, and that path has not been run to a proof.
+
+``ring_pair`` on the unmutated sources passes, and with M24 it stops on the
+cycle watchdog at 400,000 cycles.
+
+10.4 Run time
+-------------
+
+One full run of ``make mutants JOBS=2`` took 76.5 minutes on a shared
+machine at a load average of about 30, using 53 CPU-minutes. It ran the
+table before ``ring_pair`` was added, so M24 and M29 both ran against
+``unit/rayq`` and both survived there. M24 against ``ring_pair`` and its
+baseline were then run alone. No run of the final table and no run on eight
+free cores has been measured, so the figure of about 10 minutes on eight
+cores is not yet shown.
