@@ -803,7 +803,7 @@ the result column.
 10.3 Results
 ------------
 
-Every mutant except M24 and M29 has its killing test on a unit bench. The
+Every mutant except M24 and M29 is killed on a unit bench. The
 following table counts the mutants by killing test.
 
 =================== ======= ======= ==========================================
@@ -819,18 +819,19 @@ unit/xform          0       1       Failing checks
 unit/cone           1       0       Failing checks
 unit/ram            1       0       Failing checks
 top/ring_pair       0       1       Cycle watchdog
-waived              0       1       Equivalent, see the table
+eqy                 0       1       Proved equivalent
 =================== ======= ======= ==========================================
 
 M24 takes the job slot from the ring index instead of the job counter. The
 two agree in their low bits on every ring of four or more entries, so the
 rayq bench (a ring of 16) passes with seeds 1 to 5. ``ring_pair`` was added
-for it, on a ring of two entries. M29 changes the default of a structure
-whose fields are all assigned after it, so it is equivalent and waived. An
-eqy run (``sat`` at depth 5) on ``chf_rayq_sched`` splits the module into
-14,420 partitions and did not finish within the time of the target. The
-script runs eqy on a row whose result is ``equivalent``. No row uses it
-today, and that path has not been run to a proof.
+for it, on a ring of two entries.
+
+M29 changes the default of a structure whose fields are all assigned after
+it. The script proves it equivalent with eqy (``sat`` at depth 5) on
+``chf_rayq_sched``, with the macro models as black boxes. The proof splits
+the module into 14,420 partitions and took 13 minutes at the load given
+below (8 CPU-minutes), so it is started first. No mutant is waived.
 
 ``ring_pair`` on the unmutated sources passes, and with M24 it stops on the
 cycle watchdog at 400,000 cycles.
@@ -841,7 +842,7 @@ cycle watchdog at 400,000 cycles.
 One full run of ``make mutants JOBS=2`` took 76.5 minutes on a shared
 machine at a load average of about 30, using 53 CPU-minutes. It ran the
 table before ``ring_pair`` was added, so M24 and M29 both ran against
-``unit/rayq`` and both survived there. M24 against ``ring_pair`` and its
-baseline were then run alone. No run of the final table and no run on eight
+``unit/rayq`` and both survived there. M24 against ``ring_pair``, its
+baseline and the eqy proof of M29 were then run alone. No run of the final table and no run on eight
 free cores has been measured, so the figure of about 10 minutes on eight
 cores is not yet shown.

@@ -303,7 +303,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         bases = {top: pool.submit(run_baseline, top, runs, args.timeout)
                  for top, runs in sorted(benches.items())}
-        runs = [(mutant, pool.submit(run_mutant, mutant, args.timeout)) for mutant in checked]
+        # Proofs and top-level builds are the longest, so they start first
+        slow = sorted(checked, key=lambda mutant: not mutant["test"].startswith(("eqy", "top/")))
+        futures = {mutant["id"]: pool.submit(run_mutant, mutant, args.timeout) for mutant in slow}
+        runs = [(mutant, futures[mutant["id"]]) for mutant in checked]
         for top, future in bases.items():
             for (test, seed), (outcome, detail) in zip(benches[top], future.result()):
                 if outcome != "passed":
