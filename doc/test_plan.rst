@@ -830,8 +830,8 @@ for it, on a ring of two entries.
 M29 changes the default of a structure whose fields are all assigned after
 it. The script proves it equivalent with eqy (``sat`` at depth 5) on
 ``chf_rayq_sched``, with the macro models as black boxes. The proof splits
-the module into 14,420 partitions and took 13 minutes at the load given
-below (8 CPU-minutes), so it is started first. No mutant is waived.
+the module into 14,420 partitions and took 11.6 minutes at the load given
+below (7 CPU-minutes), so it is started first. No mutant is waived.
 
 ``ring_pair`` on the unmutated sources passes, and with M24 it stops on the
 cycle watchdog at 400,000 cycles.
@@ -842,7 +842,9 @@ cycle watchdog at 400,000 cycles.
 One full run of ``make mutants JOBS=2`` took 76.5 minutes on a shared
 machine at a load average of about 30, using 53 CPU-minutes. It ran the
 table before ``ring_pair`` was added, so M24 and M29 both ran against
-``unit/rayq`` and both survived there. M24 against ``ring_pair``, its
-baseline and the eqy proof of M29 were then run alone. No run of the final table and no run on eight
-free cores has been measured, so the figure of about 10 minutes on eight
-cores is not yet shown.
+``unit/rayq`` and both survived there. Then ``scripts/mutants.py --only``
+ran M24 against ``ring_pair`` with M04 and both baselines (killed, 9.1
+minutes with 2 jobs) and the eqy proof of M29 (equivalent, 11.6 minutes
+with 1 job). The final table has not been run in one piece, and no run on
+eight free cores has been measured, so the figure of about 10 minutes on
+eight cores is not yet shown.
