@@ -211,6 +211,8 @@ irq               JOB_DONE without and with enable, irq after the status respons
 single_job        One job of 32 rays on a random scene
 multi_job         Six jobs of 16, 0, 24, 1, 40 and 8 rays
 ring_wrap         Eleven jobs on a ring of four entries, posted one at a time
+ring_pair         Six jobs on a ring of two entries (RING_SIZE 1), posted one at a time,
+                  so that the ring index and the job slot part after the second job
 ring_enable       No traffic with CONTROL.ENABLE clear, ENABLE cleared with jobs in flight
 cand_counts       Lists of every count from 0 to 8
 split_replay      Seven instances sharing one brick set, so that seven-candidate steps take
@@ -984,3 +986,95 @@ CPU time of the runs            2.4 s        2.6 s
 test, so CI can run it in place of ``make test``. The cost of coverage in CI
 is then the instrumentation overhead of the build and the runs, not a second
 regression.
+
+12 Mutation check
+=================
+
+``make mutants`` plants 30 one-line faults in copies of the RTL and runs each
+against the test that must catch it. The faults are deliberate test bugs.
+None of them is a build option, and the sources in ``rtl/`` are never
+changed. The table ``dv/mutants/mutants.tsv`` holds one fault a row with its
+file, the old text, the new text, the killing test, its seed and the result.
+
+12.1 Draw
+---------
+
+``scripts/mutants.py --pool <folder>`` writes two pools from the files of
+``rtl/chf_*/`` and ``rtl/common/``, without the packages and the macro
+models. A pool line is a line of logic outside the assertion section whose
+text appears exactly once in its file. A condition, a select, a line with a
+Boolean or comparison operator and an assignment to a handshake, state,
+count or pointer signal goes in the control pool, and every other
+assignment in the data pool. Fifteen lines were drawn from each pool with
+the commands below. The pools as drawn are kept beside the table.
+
+.. code-block:: sh
+
+   shuf -n 15 --random-source=<(yes chiffonade-mutants) dv/mutants/pool_control.txt
+   shuf -n 15 --random-source=<(yes chiffonade-mutants) dv/mutants/pool_data.txt
+
+12.2 Run
+--------
+
+The script copies ``rtl/`` and ``dv/`` under ``build/mutants/<id>``, replaces
+the old text by the new text and builds the killing bench with
+``-CFLAGS -O1``. The old text must match exactly one whole line of its
+file, so an edit of that line makes the check fail rather than skip it.
+Every bench is first built and run on the unmutated sources with the same
+seed, and it must pass there.
+
+A mutant is killed when the run prints a failing check, a failed assertion
+or the cycle watchdog of the bench. A build error, a wall-clock time-out of
+``MUTANT_TIMEOUT`` seconds (300 by default), a crash and a model that does
+not settle are failures of the target, not kills. The target passes when
+every mutant is killed, or at most two are waived, each with its reason in
+the result column.
+
+12.3 Results
+------------
+
+Every mutant except M24 and M29 is killed on a unit bench. The
+following table counts the mutants by killing test.
+
+=================== ======= ======= ==========================================
+Killing test        Control Data    Kind of kill
+=================== ======= ======= ==========================================
+unit/rayq           5       4       Failing checks, prefetch assertions
+unit/result         4       1       Failing checks, result queue assertions
+unit/bcache         1       4       Failing checks, MSHR and pin assertions
+unit/regs           1       1       Failing checks
+unit/fold           1       1       Failing checks
+unit/box            1       1       Failing checks, lane assertion
+unit/xform          0       1       Failing checks
+unit/cone           1       0       Failing checks
+unit/ram            1       0       Failing checks
+top/ring_pair       0       1       Cycle watchdog
+eqy                 0       1       Proved equivalent
+=================== ======= ======= ==========================================
+
+M24 takes the job slot from the ring index instead of the job counter. The
+two agree in their low bits on every ring of four or more entries, so the
+rayq bench (a ring of 16) passes with seeds 1 to 5. ``ring_pair`` was added
+for it, on a ring of two entries.
+
+M29 changes the default of a structure whose fields are all assigned after
+it. The script proves it equivalent with eqy (``sat`` at depth 5) on
+``chf_rayq_sched``, with the macro models as black boxes. The proof splits
+the module into 14,420 partitions and took 11.6 minutes at the load given
+below (7 CPU-minutes), so it is started first. No mutant is waived.
+
+``ring_pair`` on the unmutated sources passes, and with M24 it stops on the
+cycle watchdog at 400,000 cycles.
+
+12.4 Run time
+-------------
+
+One full run of ``make mutants JOBS=2`` took 76.5 minutes on a shared
+machine at a load average of about 30, using 53 CPU-minutes. It ran the
+table before ``ring_pair`` was added, so M24 and M29 both ran against
+``unit/rayq`` and both survived there. Then ``scripts/mutants.py --only``
+ran M24 against ``ring_pair`` with M04 and both baselines (killed, 9.1
+minutes with 2 jobs) and the eqy proof of M29 (equivalent, 11.6 minutes
+with 1 job). The final table has not been run in one piece, and no run on
+eight free cores has been measured, so the figure of about 10 minutes on
+eight cores is not yet shown.
