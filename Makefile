@@ -23,7 +23,9 @@ SOAK_TIMEOUT ?= 3600
 # CI
 # ============================================================================
 
-ci: lint test elab
+# The coverage target runs the lists of the test target, instrumented, and
+# fails on any failing test as that target does, so CI runs the suite once.
+ci: lint coverage elab formal mutants
 
 # ============================================================================
 # Lint

@@ -45,7 +45,8 @@ def data_files(problems):
                 known.add(found.group(1))
     found = []
     for log in sorted((COV / "log").rglob("*.log")):
-        if log.name == "compile.log":
+        # Script units check generated files and write no coverage
+        if log.name == "compile.log" or log.parent.name == "script":
             continue
         data = log.with_suffix(".dat")
         if data.is_file():

@@ -108,8 +108,6 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
 def unit_plan(name):
     directory = Path("dv") / "unit" / name
     if (directory / "run").is_file():
-        if coverage:
-            return []
         log = BUILD / "log" / name / "script" / "run.log"
         return [(name, "script", None, None, [("1", [str(directory / "run")], log, None)])]
     builds = read_list(directory / "builds", ["full"])
