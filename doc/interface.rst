@@ -723,22 +723,40 @@ writes                                          writes, and those lanes replay
 Two lanes missing on two bricks in one cycle    One MSHR is allocated, the other lane replays
 Lookup in the cycle a fill ends                 The lookup sees the line valid (a hit), or, if
                                                 it merged, the ray is woken in the same cycle
-                                                and counts as a waiter of that fill
+                                                and can be a waiter of that fill (next rows)
 Primary miss in a set holding a line filled     The line is not evicted before every waiter
-for rays that have not looked it up             of its fill has issued one more pass group, or
-                                                been freed, or the line is invalidated. A
-                                                woken waiter's next pass finds the line (its
-                                                lane is served, or replays for a bank conflict
-                                                or a fill beat)
+for rays that have not looked it up             of its fill has issued a pass group in which
+                                                no lane that hit replays, or been freed, or
+                                                the line is invalidated. A woken waiter's
+                                                next pass finds the line, and a lane of it
+                                                that replays for a bank conflict or a fill
+                                                beat finds the line again
+Lanes of one pass group missing on several      The ray is a waiter of one MSHR of each cache,
+lines of one cache                              taken from the first pass of the group that
+                                                merges into or allocates one (which one of
+                                                that pass is free). Its other missing lanes
+                                                stay pending and look up again when it is
+                                                woken. A group that would wait while the ray
+                                                still holds the line of an earlier wait makes
+                                                the ray ready at once
 Wake-up in the cycle a ray's pass group returns The ray becomes ready, never parked for ever
 Wake-up for a slot that was freed               Ignored; the next ray in the slot is unaffected
 Invalidate against a fill in flight             The fill is discarded and its waiters replay;
                                                 they read memory again
 Fill of a line whose rays all left              The line is installed normally
-Primary miss with every way of its set held by  The ray parks and is woken when any MSHR gives
-live MSHRs or filled lines not yet looked up    a way back (a pin ends or a fill is
-                                                invalidated), then looks up again. The order
-                                                among such rays and new misses is free
+Primary miss with every way of its set held by  The ray parks. One such ray at a time owns
+live MSHRs or filled lines not yet looked up    its set, and no other ray allocates there.
+                                                The owner is woken whenever an MSHR gives a
+                                                way back (a pin ends or a fill is
+                                                invalidated), so it takes the next way given
+                                                back in its set. The first ray to park while
+                                                none waits becomes owner. Each later owner is
+                                                picked round-robin over the ray slots among
+                                                the parked rays and woken, so no other slot
+                                                owns twice before a parked ray owns once. A
+                                                turn ends when a pass group that the owner
+                                                issues after it became owner finds a way or
+                                                needs none, or when its slot is freed
 Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
                                                 reserved for one waiting ray, round-robin
 Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR

@@ -22,7 +22,8 @@ requests from different rays collide on one slot, one MSHR and one way.
 Two ray slots step through free, ready, in flight, parked and done. A ready
 ray issues a pass group with one lookup, which hits, hits an error line,
 merges into a live MSHR, allocates an MSHR, waits for a way or joins
-the full-file mask. A fill pins its line for the rays it wakes. The
+the full-file mask. A fill pins its line for the rays it wakes, and one ray
+at a time owns the set for the next way given back. The
 pass group then returns, and its next state is taken from the lookup result
 and the ray's wake-up flag. Fills return good or with an error, in any order
 across MSHRs. An invalidate of any slot can arrive at any time, so it meets
@@ -38,15 +39,19 @@ A pass group of up to two lanes goes through four stages, one per cycle: tag
 and MSHR compare, allocation, bank read and return. The compare result is
 registered, the allocation stage takes at most one MSHR per cycle and compares
 each miss against the previous cycle's allocation, and the bank stage reads
-the way that the compare hit. A fill is two beats, which arrive on R at any
-cycle after the request into a two-entry fill FIFO. The FIFO head writes its
-way when no lane at the bank stage reads that way, and takes the cycle after
-waiting one cycle, displacing those lanes. The last beat sets the tag valid,
-frees the MSHR and drives that cycle's wake-up vector. The return computes
-the ray's next state from the pass group, the wake-up vector and the flag
-together. A lane can also read a resident brick of another set (a remote
-lane), and the bank stage can hold a read of another set from rays outside the
-model, so fill beats meet real bank traffic.
+row 0 of the line that the compare hit. Row r of the line in way w sits in
+sub-bank (w + r) mod 2, the mapping of the design in set 0, so a lane reads
+the sub-bank of its own way. A fill is two beats, one per row, which arrive
+on R at any cycle after the request into a two-entry fill FIFO. The FIFO
+head writes its row when no lane at the bank stage reads that sub-bank, and
+takes the cycle after waiting one cycle, displacing those lanes. Beat 0
+therefore meets lanes on the line that its way held before, and beat 1
+lanes on the line of the other way. The last beat sets the tag valid, frees
+the MSHR and drives that cycle's wake-up vector. The return computes the
+ray's next state from the pass group, the wake-up vector and the flag
+together. The bank stage can also hold a read of another set from rays
+outside the model in the sub-bank of the FIFO head, so fill beats meet bank
+traffic when no modelled pass is there.
 
 2 Size and omissions
 ====================
@@ -87,7 +92,7 @@ rays.
      - 2
      - 2
      - 2
-     - 2 beats, FIFO 2, wait 1
+     - 2 beats and rows, FIFO 2, wait 1
 
 The one-way run of the message model is generated from the same file. It is
 the only size at which a primary miss finds every way of its set held by a
@@ -103,7 +108,12 @@ The message model leaves out the following:
 - Indirection lines and MSHRs and the range invalidate, which use the same
   MSHR mechanism.
 - More than one set and more than one job.
-- The round-robin order of the full-file pick, which is replaced by any pick.
+- The round-robin order of the full-file pick and of the way owner pick,
+  which are replaced by any pick. The models check that no ray waits for ever,
+  and the bound of the round-robin order is argued in rule 25.
+- The wait records of rule 24 and the kept pins of rule 26, which need more
+  than one lane and the banks. With one lookup per pass group a ray's
+  waiter bit stands for its record.
 
 The pipeline model leaves out the following:
 
@@ -117,11 +127,20 @@ The pipeline model leaves out the following:
 - Set exhaustion, which two ways and two MSHRs cannot reach.
 - The pick of a released reservation's next owner, which with two rays can
   only be the other ray.
-- Pinned lines and the way mask (rules 4 and 23). The pipeline model still
-  frees an MSHR at its last beat. Its two ways and two MSHRs cannot exhaust
-  a set, so only the message model checks the pins, and the release of a
-  pin at the allocation stage is argued in the architecture, section 7.3,
-  instead of being stepped cycle by cycle.
+- Pinned lines, the way mask and the way owner (rules 4, 23, 25 and 26). The
+  pipeline model still frees an MSHR at its last beat. Its two ways and two
+  MSHRs cannot exhaust a set, so only the message model checks the pins and
+  the owner, and the release of a pin at the allocation stage is argued in
+  the architecture, section 7.3, instead of being stepped cycle by cycle.
+- The third entry of a sub-bank (rule 10). With two lanes a pass needs at
+  most two entries of a sub-bank, and a lane that replays for a third entry
+  returns like a lane displaced by a fill beat.
+- Lane rows other than 0, the rotation by the set and the lanes of the
+  earlier model that read resident bricks of other sets. With those lanes
+  kept the run took 327 s (354,547 states), past the limit of section 4, and
+  with a free row for lane 0 as well it passed 820,000 states in 300 s
+  without finishing. A lane of set 0 on the other way, and the read from
+  outside the model, still meet the beats of either row.
 
 3 Properties
 ============
@@ -196,8 +215,10 @@ runs it. The targets ``protocol`` (both message model runs) and ``pipeline``
 run one model. A run fails on any error, deadlock, unmet liveness property or
 unhit cover, on a missing rumur, and when it passes the 300 s limit.
 
-The results below were measured on an 8-thread host with rumur 2025.02.02,
-while other jobs shared the host.
+The results below were measured with ``make model RUMUR="rumur --threads 2"``
+on an 8-thread host with rumur 2025.02.02, while other jobs loaded the host
+to about three times its thread count, so the run times are long. They
+include the way owner of rule 25 and the rotated sub-banks of rule 10.
 
 .. list-table::
    :header-rows: 1
@@ -211,22 +232,24 @@ while other jobs shared the host.
    * - chf_cache_protocol
      - 275,924
      - 2,046,305
-     - 90 s
+     - 62 s
      - No error
    * - chf_cache_protocol, one way
-     - 66,658
-     - 471,228
-     - 15 s
+     - 145,508
+     - 1,028,598
+     - 31 s
      - No error
    * - chf_cache_pipeline
-     - 211,657
-     - 989,401
-     - 126 s
+     - 246,486
+     - 1,087,150
+     - 175 s
      - No error
 
 About two thirds of the pipeline model's run time is spent in the liveness
-check. Generating and compiling the three verifiers adds about 40 s. The
-message model was also run once with three ray slots and two slots
+check. The whole of ``make model``, with generating and compiling the three
+verifiers, took 318 s. The two-way message model cannot exhaust a set, so
+the way owner stays idle there and its covers are met by the one-way run.
+The message model was also run once with three ray slots and two slots
 (1,405,826 states, 290 s, no error) before the pinned lines of rule 23 were
 added. That run is not part of ``make model`` and was not repeated.
 
@@ -264,10 +287,12 @@ the counterexample of section 6 that forced it.
        poisoned MSHR holds no way. The replacement order is free.
      - Section 5, decided
    * - 4
-     - When every way of the set is held by a live or filled MSHR, a primary
-       miss that could otherwise allocate joins the way mask, parks and
-       allocates nothing. A poison or the end of a pin wakes the whole way
-       mask, and a join in the cycle of such an event is woken at once.
+     - When every way of the set is held by a live or filled MSHR, or the set
+       is owned by another ray (rule 25), a primary miss that could otherwise
+       allocate joins the way mask, parks and allocates nothing. A poison or
+       the end of a pin wakes the way owner, or the whole way mask while
+       there is no owner, and such a join of the owner in the cycle of the
+       event is woken at once.
      - C4, decided
    * - 5
      - The compare stage sees the tags and MSHRs as they are at the start of
@@ -288,9 +313,9 @@ the counterexample of section 6 that forced it.
      - Section 5, decided
    * - 8
      - A merge into an MSHR whose fill ends in the same cycle sets the ray's
-       bit in that cycle's wake-up vector and also its waiter bit, which the
-       fill keeps as a pin. A merge into an MSHR poisoned in that cycle sets
-       only the wake-up bit.
+       bit in that cycle's wake-up vector and can also take the ray's wait
+       record (rule 24), which the fill keeps as a pin. A merge into an MSHR
+       poisoned in that cycle sets only the wake-up bit.
      - Section 5
    * - 9
      - A freed MSHR is reserved for one full-file waiter, picked from the mask
@@ -298,10 +323,13 @@ the counterexample of section 6 that forced it.
        be picked. The picked ray is woken.
      - C5
    * - 10
-     - A fill beat writes its row only in a cycle in which no lane at the
-       bank stage reads its way, in any set. A beat that has yielded for one
-       cycle takes the next, and the lanes at the bank stage that read its
-       way replay.
+     - Row r of the line in way w of set s is entry (s, r) of sub-bank
+       (w + r + s) mod W, and each sub-bank serves two entries per cycle in
+       lane order. A lane that needs a third entry replays. A fill beat writes
+       its row only in a cycle in which no lane at the bank stage reads the
+       sub-bank that the row sits in. A beat that has yielded for one cycle
+       takes the next, and the lanes at the bank stage that read that
+       sub-bank replay, whichever way and set they read.
      - Section 5, wait decided
    * - 11
      - A beat is never written into a way before every lookup that compared
@@ -315,8 +343,9 @@ the counterexample of section 6 that forced it.
      - Section 5, decided
    * - 12
      - The last beat writes its row, sets the tag valid and turns the MSHR
-       filled in one cycle. Its waiters, with the merges of rule 8, form that
-       cycle's wake-up vector and stay in the mask as pins.
+       filled in one cycle. The rays whose wait records name it, with the
+       merges of rule 8, form that cycle's wake-up vector, and the records
+       stay as pins.
      - Section 5, decided
    * - 13
      - An error response installs an error line in the MSHR's way, turns the
@@ -363,8 +392,9 @@ the counterexample of section 6 that forced it.
        there is one, and that ray is woken.
      - C2
    * - 21
-     - Freeing a ray slot clears its bit in every waiter and pin mask, in the
-       way mask and in the full-file mask, and clears its flag.
+     - Freeing a ray slot clears its wait records, its bits in the way mask
+       and in the full-file mask and its flag, and ends its turn as way
+       owner.
      - Section 4.1
    * - 22
      - Abort makes every parked ray ready. An aborted ray's next pass ends it
@@ -372,13 +402,46 @@ the counterexample of section 6 that forced it.
        by rule 16, so it can park, and is then woken by its fill.
      - Section 6, decided
    * - 23
-     - A filled MSHR keeps its way until its pin mask is empty and then
+     - A filled MSHR keeps its way until no wait record names it and then
        frees, and the free is reserved for a full-file waiter like any other.
-       A ray's lookup clears its bits in the masks of every live and filled
-       MSHR before a lookup that still misses joins again, and an aborted
-       ray's final pass clears them too. A pinned ray is therefore never
-       parked, and each waiter of a fill finds the line at its next lookup.
+       A ray's indirection record ends at the first pass of its next pass
+       group, and its brick record at the last pass (rule 26), and a pass
+       that still misses takes a new record. An aborted ray's final pass ends
+       them too. A pinned ray is therefore never parked, and each waiter of a
+       fill finds the line at its next lookup.
      - Architecture 7.3, decided
+   * - 24
+     - A ray holds at most one wait record per cache, the MSHR that it waits
+       on or, once that MSHR has filled, pins. The record is taken by the
+       first pass of a group that merges into or allocates an MSHR of that
+       cache (an allocation before a merge, else the lowest-numbered merge).
+       The ray's other missing lanes wait for the same wake-up and look up
+       again. A fill or poison wakes every ray whose record names the MSHR,
+       and a range invalidate that poisons or frees an indirection MSHR with
+       records wakes and clears every indirection record. Each MSHR counts
+       the records that name it, and is pinned while the count is not zero.
+     - Decided
+   * - 25
+     - One ray at a time owns a set for a way. The first ray that joins the
+       way mask while the mask is empty becomes owner, and its set is known.
+       No other ray allocates in a known owner's set, so the owner takes the
+       next way given back there. A turn ends when a pass group that the
+       owner issued after it became owner returns without finding its set
+       held, or when the owner's slot is freed. The other rays of the way
+       mask stay parked, so the next owner is picked round-robin over the ray
+       slots from a mask that still holds every waiting ray, and is woken.
+       Its set is known once it finds the set held. No other slot owns twice
+       before a waiting ray owns once, so a waiting ray gets a way after at
+       most one turn of every other ray slot. As owner it takes the first
+       way given back in its set after it has found the set held.
+     - Decided
+   * - 26
+     - A brick record of an earlier group stays through a pass group in
+       which a lane that hit replays for a third entry or a fill beat, and
+       the ray is woken at once, so it returns ready and is never parked
+       with a pin. A new wait that meets a record still held is not
+       recorded, and the ray is woken at once to look up again.
+     - Decided
 
 6 Counterexamples
 =================

@@ -19,6 +19,7 @@ type
   way_t  : scalarset(WAY_COUNT);
   lane_t : 0 .. LANE_COUNT - 1;
   fifo_t : 0 .. FIFO_DEPTH - 1;
+  row_t  : 0 .. FILL_BEATS - 1;
 
   ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED, RAY_DONE };
   stage_t      : enum { STAGE_LK, STAGE_AL, STAGE_BK, STAGE_RT };
@@ -26,11 +27,13 @@ type
                         LANE_WAIT, LANE_REPLAY, LANE_SERVED };
   resv_t       : enum { RESV_NONE, RESV_GRANTED, RESV_ISSUED };
 
-  -- A remote lane reads a resident brick of another set in its way, so it
-  -- contends with fill beats for the way's sub-banks and never misses.
+  -- Row r of the line in way w of set s sits in sub-bank (w + r + s) mod
+  -- WAY_COUNT. A lane reads row 0 of its line in set 0, so the sub-bank of a
+  -- hit is its way. Beat 0 of a fill then writes the sub-bank of its own way
+  -- and beat 1 that of the other way, so a beat meets both a lane on the line
+  -- that its way held before and a lane on another line.
   lane_r : record
     need   : boolean;
-    remote : boolean;
     slot   : slot_t;
     state  : lane_state_t;
     way    : way_t;
@@ -57,12 +60,16 @@ type
     owner    : ray_t;
   end;
 
-  -- The content fields are a ghost of what the way's rows hold.
+  -- The row fields are a ghost of what each row of the way holds.
+  row_r : record
+    known   : boolean;
+    content : slot_t;
+  end;
+
   line_r : record
-    valid    : boolean;
-    slot     : slot_t;
-    complete : boolean;
-    content  : slot_t;
+    valid : boolean;
+    slot  : slot_t;
+    row   : array [row_t] of row_r;
   end;
 
   alloc_r : record
@@ -84,6 +91,25 @@ var
 -- ============================================================================
 -- Queries
 -- ============================================================================
+
+-- Sub-bank of a row of set 0, (w + r) mod 2 with two ways
+function sub_bank(w : way_t; r : row_t) : way_t;
+begin
+  if r = 0 then
+    return w;
+  end;
+  for v : way_t do
+    if v != w then
+      return v;
+    end;
+  end;
+  return w;
+end;
+
+function complete(w : way_t; s : slot_t) : boolean;
+begin
+  return forall r : row_t do line[w].row[r].known & line[w].row[r].content = s end;
+end;
 
 function at_stage(r : ray_t; g : stage_t) : boolean;
 begin
@@ -237,7 +263,6 @@ end;
 procedure clear_lane(var lane : lane_r);
 begin
   lane.need   := false;
-  lane.remote := false;
   undefine lane.slot;
   lane.state := LANE_IDLE;
   undefine lane.way;
@@ -273,10 +298,12 @@ begin
     undefine mshr[m].owner;
   end;
   for w : way_t do
-    line[w].valid    := false;
+    line[w].valid := false;
     undefine line[w].slot;
-    line[w].complete := false;
-    undefine line[w].content;
+    for r : row_t do
+      line[w].row[r].known := false;
+      undefine line[w].row[r].content;
+    end;
   end;
   for i : fifo_t do
     undefine fifo[i];
@@ -302,22 +329,16 @@ ruleset r : ray_t do
     ray[r].state := RAY_READY;
   end;
 
-  ruleset s0 : slot_t; second : 0 .. 2; s1 : slot_t; w1 : way_t do
+  ruleset s0 : slot_t; second : boolean; s1 : slot_t do
     rule "plan step"
-      ray[r].state = RAY_READY & !has_need(r)
+      ray[r].state = RAY_READY & !has_need(r) & (!second -> s1 = s0)
     ==>
     begin
       ray[r].lane[0].need := true;
       ray[r].lane[0].slot := s0;
-      switch second
-      case 1:
+      if second then
         ray[r].lane[1].need := true;
         ray[r].lane[1].slot := s1;
-      case 2:
-        ray[r].lane[1].need   := true;
-        ray[r].lane[1].remote := true;
-        ray[r].lane[1].way    := w1;
-      else
       end;
     end;
   end;
@@ -358,7 +379,7 @@ end;
 -- MSHR whose beat arrives on R (0 is none), the victim way of an allocation
 -- and the full-file waiter that a freed MSHR is reserved for. Picking by
 -- position keeps the rule symmetric and fires no duplicates. Other is a read
--- of another set at the bank stage, in the way of the fill FIFO head, and
+-- of another set at the bank stage, in the sub-bank of the fill FIFO head, and
 -- finish ends the ray at a finished step. The first free MSHR is taken,
 -- because free MSHRs cannot be told apart.
 ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
@@ -379,6 +400,8 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
     freed_mshr  : mshr_t;
     write       : boolean;
     write_way   : way_t;
+    write_row   : row_t;
+    write_bank  : way_t;
     allocated   : boolean;
     start_live  : array [mshr_t] of boolean;
     start_held  : array [way_t] of boolean;
@@ -444,14 +467,16 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
       end;
     end;
 
-    -- Fill FIFO head
+    -- Fill FIFO head, which writes one row into one sub-bank
     if fifo_count > 0 then
       m := fifo[0];
       assert mshr[m].live "fill beat for a free MSHR";
-      write_way := mshr[m].way;
+      write_way  := mshr[m].way;
+      write_row  := mshr[m].written;
+      write_bank := sub_bank(write_way, write_row);
       if exists r : ray_t do at_stage(r, STAGE_BK) &
            exists l : lane_t do
-             ray[r].lane[l].state = LANE_HIT & ray[r].lane[l].way = write_way
+             ray[r].lane[l].state = LANE_HIT & ray[r].lane[l].way = write_bank
            end
          end | other then
         if beat_wait = BEAT_WAIT then
@@ -467,20 +492,19 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
       if at_stage(r, STAGE_BK) then
         for l : lane_t do
           if ray[r].lane[l].state = LANE_HIT then
-            if write & ray[r].lane[l].way = write_way then
+            if write & ray[r].lane[l].way = write_bank then
               cover "lane displaced by a fill beat" true;
+              if ray[r].lane[l].way != write_way then
+                cover "lane on another way displaced by a fill beat" true;
+              end;
               ray[r].lane[l].state := LANE_REPLAY;
-            elsif ray[r].lane[l].remote then
-              ray[r].lane[l].state := LANE_SERVED;
             else
-              assert line[ray[r].lane[l].way].complete &
-                     line[ray[r].lane[l].way].content = ray[r].lane[l].slot
+              assert line[ray[r].lane[l].way].row[0].known &
+                     line[ray[r].lane[l].way].row[0].content = ray[r].lane[l].slot
                      "bank read returns another brick";
               ray[r].lane[l].state := LANE_SERVED;
             end;
-            if !ray[r].lane[l].remote then
-              undefine ray[r].lane[l].way;
-            end;
+            undefine ray[r].lane[l].way;
           end;
         end;
       end;
@@ -489,11 +513,11 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
     -- Fill beat write, tag valid and MSHR free
     if write then
       m := fifo[0];
+      line[write_way].row[write_row].known   := true;
+      line[write_way].row[write_row].content := mshr[m].slot;
       if mshr[m].written = FILL_BEATS - 1 then
-        line[write_way].valid    := true;
-        line[write_way].slot     := mshr[m].slot;
-        line[write_way].complete := true;
-        line[write_way].content  := mshr[m].slot;
+        line[write_way].valid := true;
+        line[write_way].slot  := mshr[m].slot;
         for r : ray_t do
           if mshr[m].waiters[r] then
             wake_vector[r]     := true;
@@ -507,8 +531,6 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
         freed      := true;
         freed_mshr := m;
       else
-        line[write_way].complete := false;
-        line[write_way].content  := mshr[m].slot;
         mshr[m].written := mshr[m].written + 1;
       end;
       for i : fifo_t do
@@ -529,9 +551,7 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
     for r : ray_t do
       if at_stage(r, STAGE_LK) then
         for l : lane_t do
-          if ray[r].lane[l].state = LANE_LOOKUP & ray[r].lane[l].remote then
-            ray[r].lane[l].state := LANE_HIT;
-          elsif ray[r].lane[l].state = LANE_LOOKUP then
+          if ray[r].lane[l].state = LANE_LOOKUP then
             s := ray[r].lane[l].slot;
             if exists w : way_t do line[w].valid & line[w].slot = s end then
               for w : way_t do
@@ -775,7 +795,7 @@ invariant "way of a live MSHR holds no valid tag"
 
 invariant "valid tag only over a complete brick"
   forall w : way_t do
-    line[w].valid -> (line[w].complete & line[w].content = line[w].slot)
+    line[w].valid -> complete(w, line[w].slot)
   end;
 
 -- ============================================================================

@@ -54,11 +54,23 @@ type
     stale  : boolean;
   end;
 
+  -- One ray at a time owns the set for a way. Its set is known once it has
+  -- failed to find a way, and a turn is armed by a pass group issued after
+  -- the ray became owner.
+  owner_r : record
+    valid   : boolean;
+    known   : boolean;
+    ray     : ray_t;
+    armed   : boolean;
+    blocked : boolean;
+  end;
+
 var
   ray         : array [ray_t] of ray_r;
   mshr        : array [mshr_t] of mshr_r;
   fill        : array [mshr_t] of fill_r;
   line        : array [way_t] of line_r;
+  owner       : owner_r;
   abort_armed : boolean;
   drain       : boolean;
 
@@ -104,6 +116,24 @@ begin
   return exists q : ray_t do ray[q].full end;
 end;
 
+function any_way_waiter_but(r : ray_t) : boolean;
+begin
+  return exists q : ray_t do ray[q].way & q != r end;
+end;
+
+-- The set is held against every ray but its owner
+function held_for_owner(r : ray_t) : boolean;
+begin
+  return owner.valid & owner.known & owner.ray != r;
+end;
+
+-- A turn ends at the return of an armed group that found a way or needed
+-- none, or when the owner's slot is freed
+function turn_ends(r : ray_t) : boolean;
+begin
+  return owner.valid & owner.ray = r & owner.armed & !owner.blocked;
+end;
+
 function quiescent() : boolean;
 begin
   return forall r : ray_t do ray[r].state = RAY_FREE end &
@@ -137,11 +167,12 @@ begin
   end;
 end;
 
--- A way given back wakes every ray that waits for a way
+-- A way given back wakes the way owner, or every ray that waits for a way
+-- while there is no owner. The other waiters stay parked until they own.
 procedure wake_way_waiters();
 begin
   for r : ray_t do
-    if ray[r].way then
+    if ray[r].way & (!owner.valid | owner.ray = r) then
       wake(r);
       ray[r].way := false;
     end;
@@ -191,6 +222,34 @@ begin
     end;
   end;
   ray[r].resv := RESV_NONE;
+end;
+
+-- The next owner is picked from the way mask and woken
+procedure end_turn(r : ray_t; p : ray_t);
+begin
+  if any_way_waiter_but(r) then
+    assert ray[p].way & p != r "next way owner outside the way mask";
+    owner.valid   := true;
+    owner.known   := false;
+    owner.ray     := p;
+    owner.armed   := false;
+    owner.blocked := false;
+    wake(p);
+  else
+    owner.valid   := false;
+    owner.known   := false;
+    undefine owner.ray;
+    owner.armed   := false;
+    owner.blocked := false;
+  end;
+end;
+
+procedure arm_owner(r : ray_t);
+begin
+  if owner.valid & owner.ray = r then
+    owner.armed   := true;
+    owner.blocked := false;
+  end;
 end;
 
 procedure clear_line(w : way_t);
@@ -259,6 +318,11 @@ begin
   for w : way_t do
     clear_line(w);
   end;
+  owner.valid   := false;
+  owner.known   := false;
+  undefine owner.ray;
+  owner.armed   := false;
+  owner.blocked := false;
   abort_armed := true;
   drain       := false;
 end;
@@ -287,6 +351,7 @@ ruleset r : ray_t do
     ray[r].pass  := PASS_ABORT;
     ray[r].full  := false;
     ray[r].way   := false;
+    arm_owner(r);
     unpin(r);
     if ray[r].resv = RESV_GRANTED then
       ray[r].resv := RESV_ISSUED;
@@ -305,18 +370,21 @@ ruleset r : ray_t do
       ray[r].slot    := s;
       ray[r].full    := false;
       ray[r].way     := false;
+      arm_owner(r);
       if ray[r].resv = RESV_GRANTED then
         ray[r].resv := RESV_ISSUED;
       end;
     end;
   end;
 
-  ruleset finish : boolean; q : ray_t do
+  ruleset finish : boolean; q : ray_t; p : ray_t do
     rule "return"
       ray[r].state = RAY_FLIGHT & ray[r].pass != PASS_LOOKUP &
       (finish -> ray[r].pass = PASS_HIT) &
       ((drain & ray[r].pass = PASS_HIT) -> finish) &
-      ((ray[r].resv = RESV_ISSUED & any_full_waiter()) -> (ray[q].full & q != r))
+      ((ray[r].resv = RESV_ISSUED & any_full_waiter()) -> (ray[q].full & q != r)) &
+      ((turn_ends(r) & any_way_waiter_but(r)) -> ray[p].way & p != r) &
+      (!(turn_ends(r) & any_way_waiter_but(r)) -> p = r)
     ==>
     begin
       switch ray[r].pass
@@ -346,20 +414,34 @@ ruleset r : ray_t do
       if ray[r].resv = RESV_ISSUED then
         release(r, q);
       end;
+
+      if turn_ends(r) then
+        end_turn(r, p);
+      elsif owner.valid & owner.ray = r & owner.armed then
+        owner.armed   := false;
+        owner.blocked := false;
+      end;
     end;
   end;
 
-  rule "result written, slot freed"
-    ray[r].state = RAY_DONE
-  ==>
-  begin
-    for m : mshr_t do
-      mshr[m].waiters[r] := false;
+  ruleset p : ray_t do
+    rule "result written, slot freed"
+      ray[r].state = RAY_DONE &
+      ((owner.valid & owner.ray = r & any_way_waiter_but(r)) -> ray[p].way & p != r) &
+      (!(owner.valid & owner.ray = r & any_way_waiter_but(r)) -> p = r)
+    ==>
+    begin
+      for m : mshr_t do
+        mshr[m].waiters[r] := false;
+      end;
+      ray[r].full  := false;
+      ray[r].way   := false;
+      ray[r].flag  := false;
+      ray[r].state := RAY_FREE;
+      if owner.valid & owner.ray = r then
+        end_turn(r, p);
+      end;
     end;
-    ray[r].full  := false;
-    ray[r].way   := false;
-    ray[r].flag  := false;
-    ray[r].state := RAY_FREE;
   end;
 
 end;
@@ -403,7 +485,7 @@ ruleset r : ray_t do
       rule "lookup primary miss"
         ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
         !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
-        may_allocate(r, m) & !way_held(w)
+        may_allocate(r, m) & !way_held(w) & !held_for_owner(r)
       ==>
       begin
         assert !fill[m].busy "MSHR allocated with an earlier fill outstanding";
@@ -440,14 +522,26 @@ ruleset r : ray_t do
 
   -- With every way of the set held by a live or filled MSHR there is no
   -- victim. The ray waits for a way, which a poison or a pin end gives back.
+  -- The set is also held for its owner against other rays. A ray that fails
+  -- while no ray waits for a way becomes owner at once.
   rule "lookup with no victim way"
     ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
     !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
     (exists n : mshr_t do may_allocate(r, n) end) &
-    (forall w : way_t do way_held(w) end)
+    ((forall w : way_t do way_held(w) end) | held_for_owner(r))
   ==>
   begin
     unpin(r);
+    if owner.valid & owner.ray = r then
+      owner.known   := true;
+      owner.blocked := true;
+    elsif !owner.valid & !any_way_waiter_but(r) then
+      owner.valid   := true;
+      owner.known   := true;
+      owner.ray     := r;
+      owner.armed   := false;
+      owner.blocked := false;
+    end;
     ray[r].way  := true;
     ray[r].pass := PASS_MISS;
   end;
@@ -644,6 +738,14 @@ cover "primary miss waits for a pinned way"
     ray[r].way & mshr[m].state = MSHR_FILLED & pinned(m)
   end end;
 
+cover "way owner picked from the way mask"
+  WAY_COUNT >= MSHR_COUNT | (owner.valid & !owner.known);
+
+cover "free way held for its owner against a waiting ray"
+  WAY_COUNT >= MSHR_COUNT |
+  (owner.valid & owner.known & !(forall w : way_t do way_held(w) end) &
+   exists r : ray_t do ray[r].way & r != owner.ray end);
+
 cover "ray slot reused while its old fill is outstanding"
   exists r : ray_t do exists m : mshr_t do
     ray[r].state = RAY_READY & !ray[r].pending & fill[m].busy &
@@ -676,6 +778,12 @@ invariant "reservation owner can use it"
       (mshr[m].state = MSHR_FREE & ray[mshr[m].owner].resv != RESV_NONE &
        ray[mshr[m].owner].state != RAY_FREE)
   end;
+
+invariant "way waiters have an owner"
+  (exists r : ray_t do ray[r].way end) -> owner.valid;
+
+invariant "way owner is in use"
+  owner.valid -> ray[owner.ray].state != RAY_FREE;
 
 invariant "waiter bits only for live rays"
   forall m : mshr_t do forall r : ray_t do

@@ -51,6 +51,7 @@ module chf_bcache
   localparam int unsigned IND_WAYS = CFG.ind_ways;
   localparam int unsigned IND_WAY_W = IND_WAYS > 1 ? $clog2(IND_WAYS) : 1;
   localparam int unsigned ENTRY_WAY_W = WAY_W > IND_WAY_W ? WAY_W : IND_WAY_W;
+  localparam int unsigned HOLD_SET_W = SET_W > IND_SET_W ? SET_W : IND_SET_W;
   localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES);
   localparam int unsigned LINE_W = ADDR_W - OFFSET_W;
 
@@ -217,114 +218,119 @@ module chf_bcache
   // ==========================================================================
 
   // Lookup keys and MSHR compare
-  logic        [    LANES-1:0][     LINE_W-1:0]      ind_key;
-  atlas_slot_t [    LANES-1:0]                       brick_key;
-  logic        [    LANES-1:0]                       ind_mshr_match;
-  logic        [    LANES-1:0][     MSHR_W-1:0]      ind_mshr_index;
-  logic        [    LANES-1:0]                       brick_mshr_match;
-  logic        [    LANES-1:0][     MSHR_W-1:0]      brick_mshr_index;
+  logic        [     LANES-1:0][     LINE_W-1:0]      ind_key;
+  atlas_slot_t [     LANES-1:0]                       brick_key;
+  logic        [     LANES-1:0]                       ind_mshr_match;
+  logic        [     LANES-1:0][     MSHR_W-1:0]      ind_mshr_index;
+  logic        [     LANES-1:0]                       brick_mshr_match;
+  logic        [     LANES-1:0][     MSHR_W-1:0]      brick_mshr_index;
 
   // Invalidation
-  logic                                              range_apply;
-  logic        [   LINE_W-1:0]                       range_low;
-  logic        [     LINE_W:0]                       range_high;
-  logic                                              inval_apply;
-  atlas_slot_t                                       inval_slot;
+  logic                                               range_apply;
+  logic        [    LINE_W-1:0]                       range_low;
+  logic        [      LINE_W:0]                       range_high;
+  logic                                               inval_apply;
+  atlas_slot_t                                        inval_slot;
 
   // Allocation
-  logic        [          1:0]                       request;
-  logic        [          1:0][     LINE_W-1:0]      request_key;
-  logic        [          1:0][ENTRY_WAY_W-1:0]      request_way;
-  logic        [          1:0]                       request_found;
-  addr_t       [          1:0]                       request_addr;
-  logic        [ IND_WAYS-1:0]                       ind_held;
-  logic        [     WAYS-1:0]                       brick_held;
-  logic        [          1:0]                       grant;
-  logic        [          1:0]                       full;
-  logic        [          1:0]                       blocked;
-  logic        [          1:0]                       lost;
-  logic        [   MSHR_W-1:0]                       grant_index;
-  logic                                              last_valid;
-  logic                                              last_ind;
-  logic        [   LINE_W-1:0]                       last_key;
-  logic        [   MSHR_W-1:0]                       last_index;
+  logic        [           1:0]                       request;
+  logic        [           1:0][     LINE_W-1:0]      request_key;
+  logic        [           1:0][ENTRY_WAY_W-1:0]      request_way;
+  logic        [           1:0]                       request_found;
+  addr_t       [           1:0]                       request_addr;
+  logic        [  IND_WAYS-1:0]                       ind_held;
+  logic        [      WAYS-1:0]                       brick_held;
+  logic        [           1:0]                       grant;
+  logic        [           1:0]                       full;
+  logic        [           1:0]                       blocked;
+  logic        [           1:0]                       lost;
+  logic        [    MSHR_W-1:0]                       grant_index;
+  logic                                               last_valid;
+  logic                                               last_ind;
+  logic        [    LINE_W-1:0]                       last_key;
+  logic        [    MSHR_W-1:0]                       last_index;
 
   // MSHR state
-  logic        [    MSHRS-1:0]                       mshr_live;
-  logic        [    MSHRS-1:0]                       mshr_active;
-  logic        [    MSHRS-1:0]                       mshr_poisoned;
-  logic        [    MSHRS-1:0]                       mshr_settled;
-  logic        [    MSHRS-1:0]                       mshr_error;
-  logic        [    MSHRS-1:0]                       mshr_ind;
-  logic        [    MSHRS-1:0][     LINE_W-1:0]      mshr_key;
-  logic        [    MSHRS-1:0][ENTRY_WAY_W-1:0]      mshr_way;
-  logic        [    MSHRS-1:0]                       poison;
-  logic        [    MSHRS-1:0]                       fill_done;
-  logic        [    MSHRS-1:0]                       mshr_filled;
-  logic        [    MSHRS-1:0]                       pinned;
-  logic        [    MSHRS-1:0]                       pin_release;
+  logic        [     MSHRS-1:0]                       mshr_live;
+  logic        [     MSHRS-1:0]                       mshr_active;
+  logic        [     MSHRS-1:0]                       mshr_poisoned;
+  logic        [     MSHRS-1:0]                       mshr_settled;
+  logic        [     MSHRS-1:0]                       mshr_error;
+  logic        [     MSHRS-1:0]                       mshr_ind;
+  logic        [     MSHRS-1:0][     LINE_W-1:0]      mshr_key;
+  logic        [     MSHRS-1:0][ENTRY_WAY_W-1:0]      mshr_way;
+  logic        [     MSHRS-1:0]                       poison;
+  logic        [     MSHRS-1:0]                       fill_done;
+  logic        [     MSHRS-1:0]                       mshr_filled;
+  logic        [     MSHRS-1:0]                       pinned;
+  logic        [     MSHRS-1:0]                       pin_release;
 
   // Waiters and reservations
-  logic        [          1:0]                       merge;
-  logic        [          1:0][      MSHRS-1:0]      merge_target;
-  logic        [          1:0]                       direct;
-  logic        [          1:0]                       join_full;
-  logic        [          1:0]                       block;
-  logic                                              full_waiting;
-  logic                                              pick_valid;
-  logic        [    RAY_W-1:0]                       pick;
-  logic                                              reserve_open;
-  logic                                              reserve;
-  logic        [     RAYS-1:0]                       waiting;
-  logic                                              group_start;
-  logic                                              group_end;
-  logic                                              look_brick;
-  logic                                              way_free;
+  logic        [           1:0]                       merge;
+  logic        [           1:0][      MSHRS-1:0]      merge_target;
+  logic        [           1:0]                       direct;
+  logic        [           1:0]                       join_full;
+  logic        [           1:0]                       block;
+  logic                                               full_waiting;
+  logic                                               pick_valid;
+  logic        [     RAY_W-1:0]                       pick;
+  logic                                               reserve_open;
+  logic                                               reserve;
+  logic        [      RAYS-1:0]                       waiting;
+  logic                                               group_start;
+  logic                                               group_end;
+  logic                                               hit_replay;
+  logic                                               hold_valid;
+  logic                                               hold_ind;
+  logic        [HOLD_SET_W-1:0]                       hold_set;
+  logic        [     RAY_W-1:0]                       hold_owner;
+  logic        [           1:0][ HOLD_SET_W-1:0]      block_set;
+  logic                                               way_free;
 
   // Fills
-  logic                                              fill_offer;
-  logic                                              fill_force;
-  logic                                              fill_write;
-  logic        [    WAY_W-1:0]                       fill_way;
-  logic        [    SET_W-1:0]                       fill_set;
-  logic        [          3:0]                       fill_beat;
-  logic        [   DATA_W-1:0]                       fill_data;
-  logic                                              brick_free;
-  logic        [   MSHR_W-1:0]                       brick_free_index;
-  logic                                              brick_beat_error;
-  logic        [   MSHR_W-1:0]                       brick_error_index;
-  logic                                              brick_install;
-  atlas_slot_t                                       brick_install_key;
-  logic        [    WAY_W-1:0]                       brick_install_way;
-  logic                                              brick_install_error;
-  logic                                              ind_free;
-  logic        [   MSHR_W-1:0]                       ind_free_index;
-  logic                                              ind_install;
-  logic        [   LINE_W-1:0]                       ind_install_key;
-  logic        [IND_WAY_W-1:0]                       ind_install_way;
-  logic                                              ind_install_error;
-  logic                                              ind_write;
-  logic        [   DATA_W-1:0]                       ind_data;
-  logic                                              fill_busy;
+  logic                                               fill_offer;
+  logic                                               fill_force;
+  logic                                               fill_write;
+  logic        [     WAY_W-1:0]                       fill_way;
+  logic        [     SET_W-1:0]                       fill_set;
+  logic        [           3:0]                       fill_beat;
+  logic        [    DATA_W-1:0]                       fill_data;
+  logic                                               brick_free;
+  logic        [    MSHR_W-1:0]                       brick_free_index;
+  logic                                               brick_beat_error;
+  logic        [    MSHR_W-1:0]                       brick_error_index;
+  logic                                               brick_install;
+  atlas_slot_t                                        brick_install_key;
+  logic        [     WAY_W-1:0]                       brick_install_way;
+  logic                                               brick_install_error;
+  logic                                               ind_free;
+  logic        [    MSHR_W-1:0]                       ind_free_index;
+  logic                                               ind_install;
+  logic        [    LINE_W-1:0]                       ind_install_key;
+  logic        [ IND_WAY_W-1:0]                       ind_install_way;
+  logic                                               ind_install_error;
+  logic                                               ind_write;
+  logic        [    DATA_W-1:0]                       ind_data;
+  logic                                               fill_busy;
 
   // Lane state between the stages
-  status_t     [    LANES-1:0]                       entry_status;
-  atlas_slot_t [    LANES-1:0]                       entry_slot;
-  status_t     [    LANES-1:0]                       status_out;
-  logic        [    LANES-1:0][          8-1:0][7:0] bank_sample;
+  status_t     [     LANES-1:0]                       entry_status;
+  atlas_slot_t [     LANES-1:0]                       entry_slot;
+  status_t     [     LANES-1:0]                       status_out;
+  logic        [     LANES-1:0][          8-1:0][7:0] bank_sample;
 
   // Tag arrays, for the checks
-  logic        [ IND_SETS-1:0][   IND_WAYS-1:0]      ind_tag_valid;
-  ind_tag_t    [ IND_SETS-1:0][   IND_WAYS-1:0]      ind_tag_key;
-  logic        [     SETS-1:0][       WAYS-1:0]      brick_tag_valid;
-  brick_tag_t  [     SETS-1:0][       WAYS-1:0]      brick_tag_key;
+  logic        [  IND_SETS-1:0][   IND_WAYS-1:0]      ind_tag_valid;
+  ind_tag_t    [  IND_SETS-1:0][   IND_WAYS-1:0]      ind_tag_key;
+  logic        [      SETS-1:0][       WAYS-1:0]      brick_tag_valid;
+  brick_tag_t  [      SETS-1:0][       WAYS-1:0]      brick_tag_key;
 
   // ==========================================================================
   // Indirection stages
   // ==========================================================================
 
-  logic        [    LANES-1:0]                       read_lane_valid;
-  logic        [    LANES-1:0]                       read_lane_outside;
+  logic        [     LANES-1:0]                       read_lane_valid;
+  logic        [     LANES-1:0]                       read_lane_outside;
 
   for (genvar l = 0; l < LANES; l++) begin : g_read_lane
     assign read_lane_valid[l]   = carry_read.lane[l].valid;
@@ -458,6 +464,7 @@ module chf_bcache
       .fill_beat_i        (fill_beat),
       .fill_data_i        (fill_data),
       .fill_write_o       (fill_write),
+      .hit_replay_o       (hit_replay),
       .status_o           (status_out),
       .sample_o           (bank_sample),
       .tag_valid_o        (brick_tag_valid),
@@ -467,13 +474,11 @@ module chf_bcache
   // A reservation not used by the group that it armed is released at the end
   assign group_end = ray_pass_bank && carry_bank.side.group_last;
 
-  // The first pass of a group at an allocation stage follows the compare of
-  // every pass of the group, and the line it hit survives one more cycle,
-  // so the ray's pins of that cache end there
-  assign look_brick = ray_pass_bank && carry_bank.side.group_first;
-
   // A poison or the end of a pin gives a way back to the misses that wait
   assign way_free = poison != '0 || pin_release != '0;
+
+  assign block_set[REQ_BRICK] = HOLD_SET_W'(request_key[REQ_BRICK][SET_W-1:0]);
+  assign block_set[REQ_IND] = HOLD_SET_W'(request_key[REQ_IND][IND_SET_W-1:0]);
 
   // ==========================================================================
   // MSHR file and waiters
@@ -509,6 +514,10 @@ module chf_bcache
       .request_found_i    (request_found),
       .request_addr_i     (request_addr),
       .full_waiting_i     (full_waiting),
+      .hold_valid_i       (hold_valid),
+      .hold_ind_i         (hold_ind),
+      .hold_set_i         (hold_set),
+      .hold_owner_i       (hold_owner),
       .grant_o            (grant),
       .full_o             (full),
       .blocked_o          (blocked),
@@ -556,29 +565,26 @@ module chf_bcache
   ) u_waiters (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .alloc_i          (grant != '0),
+      .alloc_i          (grant),
       .alloc_index_i    (grant_index),
-      .alloc_ray_i      (grant[REQ_IND] ? ray_read : ray_bank),
+      .ray_i            ({ray_read, ray_bank}),
       .merge_i          (merge),
-      .merge_ray_i      ({ray_read, ray_bank}),
       .merge_target_i   (merge_target),
       .direct_i         (direct),
-      .direct_ray_i     ({ray_read, ray_bank}),
       .issue_i          (group_start),
-      .issue_ray_i      (ray_read),
       .join_i           (join_full),
-      .join_ray_i       ({ray_read, ray_bank}),
       .poison_i         (poison),
       .fill_i           (fill_done),
       .free_i           (pin_release),
       .filled_i         (mshr_filled),
       .ind_i            (mshr_ind),
-      .look_brick_i     (look_brick),
-      .look_brick_ray_i (ray_bank),
+      .brick_pass_i     (ray_pass_bank),
+      .brick_first_i    (carry_bank.side.group_first),
+      .brick_last_i     (carry_bank.side.group_last),
+      .brick_replay_i   (hit_replay),
       .look_ind_i       (group_start),
-      .look_ind_ray_i   (ray_read),
       .block_i          (block),
-      .block_ray_i      ({ray_read, ray_bank}),
+      .block_set_i      (block_set),
       .way_free_i       (way_free),
       .reserve_i        (reserve),
       .slot_free_valid_i(slot_free_valid_i),
@@ -588,6 +594,10 @@ module chf_bcache
       .pick_o           (pick),
       .pinned_o         (pinned),
       .waiting_o        (waiting),
+      .hold_valid_o     (hold_valid),
+      .hold_ind_o       (hold_ind),
+      .hold_set_o       (hold_set),
+      .hold_owner_o     (hold_owner),
       .wake_valid_o     (wake_valid_o),
       .wake_mask_o      (wake_mask_o)
   );

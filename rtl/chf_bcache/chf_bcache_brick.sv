@@ -75,6 +75,7 @@ module chf_bcache_brick
     input  logic         [             3:0]                        fill_beat_i,
     input  logic         [      DATA_W-1:0]                        fill_data_i,
     output logic                                                   fill_write_o,
+    output logic                                                   hit_replay_o,
     output status_t      [       LANES-1:0]                        status_o,
     output logic         [       LANES-1:0][ BANKS-1:0][      7:0] sample_o,
     output logic         [        SETS-1:0][  WAYS-1:0]            tag_valid_o,
@@ -301,6 +302,8 @@ module chf_bcache_brick
       .fill_write_o(fill_write_o),
       .sample_o    (sample_o)
   );
+
+  assign hit_replay_o = (bank_read & ~bank_served) != '0;
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin

@@ -14,7 +14,8 @@ module chf_bcache_mshr
     localparam int unsigned IND_SET_W   = $clog2(CFG.ind_sets),
     localparam int unsigned WAY_W       = CFG.cache_ways > 1 ? $clog2(CFG.cache_ways) : 1,
     localparam int unsigned IND_WAY_W   = CFG.ind_ways > 1 ? $clog2(CFG.ind_ways) : 1,
-    localparam int unsigned ENTRY_WAY_W = WAY_W > IND_WAY_W ? WAY_W : IND_WAY_W
+    localparam int unsigned ENTRY_WAY_W = WAY_W > IND_WAY_W ? WAY_W : IND_WAY_W,
+    localparam int unsigned HOLD_SET_W  = SET_W > IND_SET_W ? SET_W : IND_SET_W
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -41,6 +42,10 @@ module chf_bcache_mshr
     input  logic        [               1:0]                  request_found_i,
     input  addr_t       [               1:0]                  request_addr_i,
     input  logic                                              full_waiting_i,
+    input  logic                                              hold_valid_i,
+    input  logic                                              hold_ind_i,
+    input  logic        [    HOLD_SET_W-1:0]                  hold_set_i,
+    input  logic        [         RAY_W-1:0]                  hold_owner_i,
     output logic        [               1:0]                  grant_o,
     output logic        [               1:0]                  full_o,
     output logic        [               1:0]                  blocked_o,
@@ -202,6 +207,8 @@ module chf_bcache_mshr
   logic [       1:0][MSHR_W-1:0] reserved_index;
   logic [       1:0]             has_reservation;
   logic [       1:0]             can;
+  logic [       1:0]             held_by_owner;
+  logic [       1:0]             found;
   logic [       1:0]             want;
   logic [       1:0][MSHR_W-1:0] target;
   logic                          winner;
@@ -217,6 +224,15 @@ module chf_bcache_mshr
       .found_o(free_any),
       .index_o(free_index)
   );
+
+  // The set of the way owner is held for it against every other ray
+  assign held_by_owner[REQ_BRICK] = hold_valid_i && !hold_ind_i &&
+      request_key_i[REQ_BRICK][SET_W-1:0] == SET_W'(hold_set_i) &&
+      request_ray_i[REQ_BRICK] != hold_owner_i;
+  assign held_by_owner[REQ_IND] = hold_valid_i && hold_ind_i &&
+      request_key_i[REQ_IND][IND_SET_W-1:0] == IND_SET_W'(hold_set_i) &&
+      request_ray_i[REQ_IND] != hold_owner_i;
+  assign found = request_found_i & ~held_by_owner;
 
   // A ray that holds a reservation allocates only its reserved MSHR. Other
   // rays allocate a free MSHR only while no ray waits on a full file, so every
@@ -236,9 +252,9 @@ module chf_bcache_mshr
     assign has_reservation[r] = |reserved_by[r];
     assign can[r] = has_reservation[r] || (!full_waiting_i && free_any);
     assign target[r] = has_reservation[r] ? reserved_index[r] : free_index;
-    assign want[r] = request_i[r] && can[r] && request_found_i[r];
+    assign want[r] = request_i[r] && can[r] && found[r];
     assign full_o[r] = request_i[r] && !can[r];
-    assign blocked_o[r] = request_i[r] && can[r] && !request_found_i[r];
+    assign blocked_o[r] = request_i[r] && can[r] && !found[r];
     assign lost_o[r] = want[r] && !grant_o[r];
   end
 

@@ -1,41 +1,42 @@
 // ============================================================================
-// chf_bcache_waiters.sv : waiter masks, full-file mask and wake-ups
+// chf_bcache_waiters.sv : per-ray wait records, pin counts and wake-ups
 // ============================================================================
 
 module chf_bcache_waiters
   import chf_pkg::*;
 #(
-    parameter  chf_cfg_t    CFG    = CHF_CFG,
-    localparam int unsigned RAYS   = CFG.rays,
-    localparam int unsigned MSHRS  = CFG.mshrs,
-    localparam int unsigned MSHR_W = MSHRS > 1 ? $clog2(MSHRS) : 1,
-    localparam int unsigned RAY_W  = $clog2(RAYS)
+    parameter  chf_cfg_t    CFG         = CHF_CFG,
+    localparam int unsigned RAYS        = CFG.rays,
+    localparam int unsigned MSHRS       = CFG.mshrs,
+    localparam int unsigned MSHR_W      = MSHRS > 1 ? $clog2(MSHRS) : 1,
+    localparam int unsigned RAY_W       = $clog2(RAYS),
+    localparam int unsigned COUNT_W     = $clog2(RAYS + 1),
+    localparam int unsigned BRICK_SET_W = $clog2(CFG.cache_sets),
+    localparam int unsigned IND_SET_W   = $clog2(CFG.ind_sets),
+    localparam int unsigned SET_W       = BRICK_SET_W > IND_SET_W ? BRICK_SET_W : IND_SET_W
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    input  logic                         alloc_i,
+    input  logic [       1:0]            alloc_i,
     input  logic [MSHR_W-1:0]            alloc_index_i,
-    input  logic [ RAY_W-1:0]            alloc_ray_i,
+    input  logic [       1:0][RAY_W-1:0] ray_i,
     input  logic [       1:0]            merge_i,
-    input  logic [       1:0][RAY_W-1:0] merge_ray_i,
     input  logic [       1:0][MSHRS-1:0] merge_target_i,
     input  logic [       1:0]            direct_i,
-    input  logic [       1:0][RAY_W-1:0] direct_ray_i,
     input  logic                         issue_i,
-    input  logic [ RAY_W-1:0]            issue_ray_i,
     input  logic [       1:0]            join_i,
-    input  logic [       1:0][RAY_W-1:0] join_ray_i,
     input  logic [ MSHRS-1:0]            poison_i,
     input  logic [ MSHRS-1:0]            fill_i,
     input  logic [ MSHRS-1:0]            free_i,
     input  logic [ MSHRS-1:0]            filled_i,
     input  logic [ MSHRS-1:0]            ind_i,
-    input  logic                         look_brick_i,
-    input  logic [ RAY_W-1:0]            look_brick_ray_i,
+    input  logic                         brick_pass_i,
+    input  logic                         brick_first_i,
+    input  logic                         brick_last_i,
+    input  logic                         brick_replay_i,
     input  logic                         look_ind_i,
-    input  logic [ RAY_W-1:0]            look_ind_ray_i,
     input  logic [       1:0]            block_i,
-    input  logic [       1:0][RAY_W-1:0] block_ray_i,
+    input  logic [       1:0][SET_W-1:0] block_set_i,
     input  logic                         way_free_i,
     input  logic                         reserve_i,
     input  logic                         slot_free_valid_i,
@@ -45,30 +46,256 @@ module chf_bcache_waiters
     output logic [ RAY_W-1:0]            pick_o,
     output logic [ MSHRS-1:0]            pinned_o,
     output logic [  RAYS-1:0]            waiting_o,
+    output logic                         hold_valid_o,
+    output logic                         hold_ind_o,
+    output logic [ SET_W-1:0]            hold_set_o,
+    output logic [ RAY_W-1:0]            hold_owner_o,
     output logic                         wake_valid_o,
     output logic [  RAYS-1:0]            wake_mask_o
 );
+
+  localparam int unsigned BRICK = 0;
+  localparam int unsigned IND = 1;
+  localparam int unsigned CACHES = 2;
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  logic [MSHRS-1:0][RAYS-1:0] mask_q;
-  logic [ RAYS-1:0]           full_q;
-  logic [ RAYS-1:0]           way_q;
-  logic [ RAYS-1:0]           freed;
-  logic [ RAYS-1:0]           wake;
+  // Each ray holds at most one record per cache, the MSHR that it waits on
+  // or, once that MSHR has filled, the line that it pins. Each MSHR counts
+  // the records that name it.
+  logic [CACHES-1:0][   RAYS-1:0]             held_q;
+  logic [CACHES-1:0][   RAYS-1:0][MSHR_W-1:0] target_q;
+  logic [ MSHRS-1:0][COUNT_W-1:0]             count_q;
+  logic [  RAYS-1:0]                          full_q;
+  logic [  RAYS-1:0]                          way_q;
+  logic [  RAYS-1:0]                          freed;
+  logic [  RAYS-1:0]                          wake;
 
   assign freed = slot_free_valid_i ? RAYS'(1) << slot_free_i : '0;
 
-  always_comb begin
-    waiting_o = full_q | way_q;
-    for (int unsigned m = 0; m < MSHRS; m++) waiting_o |= mask_q[m];
+  assign waiting_o = full_q | way_q | held_q[BRICK] | held_q[IND];
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_pinned
+    assign pinned_o[m] = count_q[m] != '0;
   end
 
-  // A filled MSHR's mask holds the rays that have not looked its line up
-  for (genvar m = 0; m < MSHRS; m++) begin : g_pinned
-    assign pinned_o[m] = mask_q[m] != '0;
+  // ==========================================================================
+  // MSHR events
+  // ==========================================================================
+
+  // A poison, or the free of an MSHR that still has records, clears the
+  // records that name it. Brick events name at most one MSHR per cycle, so
+  // each record compares an index. A range invalidate can poison several
+  // indirection MSHRs at once, so it clears and wakes every indirection
+  // record instead, and the woken rays look up again.
+  logic [ MSHRS-1:0] drop;
+  logic [ MSHRS-1:0] brick_drop_bits;
+  logic [ MSHRS-1:0] brick_fill_bits;
+  logic [ MSHRS-1:0] ind_fill_bits;
+  logic              brick_drop_any;
+  logic              brick_poison_any;
+  logic              brick_fill_any;
+  logic              ind_fill_any;
+  logic              ind_drop_any;
+  logic [MSHR_W-1:0] brick_drop_index;
+  logic [MSHR_W-1:0] brick_fill_index;
+  logic [MSHR_W-1:0] ind_fill_index;
+
+  assign drop             = poison_i | (free_i & pinned_o);
+  assign brick_drop_bits  = drop & ~ind_i;
+  assign brick_fill_bits  = fill_i & ~ind_i;
+  assign ind_fill_bits    = fill_i & ind_i;
+
+  assign brick_drop_any   = brick_drop_bits != '0;
+  assign brick_poison_any = (poison_i & ~ind_i) != '0;
+  assign brick_fill_any   = brick_fill_bits != '0;
+  assign ind_fill_any     = ind_fill_bits != '0;
+  assign ind_drop_any     = (drop & ind_i) != '0;
+
+  always_comb begin
+    brick_drop_index = '0;
+    brick_fill_index = '0;
+    ind_fill_index   = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if (brick_drop_bits[m]) brick_drop_index |= MSHR_W'(m);
+      if (brick_fill_bits[m]) brick_fill_index |= MSHR_W'(m);
+      if (ind_fill_bits[m]) ind_fill_index |= MSHR_W'(m);
+    end
+  end
+
+  // Record hits per ray
+  logic [CACHES-1:0][RAYS-1:0] dropped;
+  logic [CACHES-1:0][RAYS-1:0] stopped;
+
+  for (genvar r = 0; r < RAYS; r++) begin : g_event
+    logic brick_on_drop;
+    logic brick_on_fill;
+    logic ind_on_fill;
+
+    assign brick_on_drop = target_q[BRICK][r] == brick_drop_index;
+    assign brick_on_fill = target_q[BRICK][r] == brick_fill_index;
+    assign ind_on_fill = target_q[IND][r] == ind_fill_index;
+
+    assign dropped[BRICK][r] = held_q[BRICK][r] && brick_drop_any && brick_on_drop;
+    assign dropped[IND][r] = held_q[IND][r] && ind_drop_any;
+    assign stopped[BRICK][r] = held_q[BRICK][r] &&
+        ((brick_fill_any && brick_on_fill) || (brick_poison_any && brick_on_drop));
+    assign stopped[IND][r] = held_q[IND][r] && ((ind_fill_any && ind_on_fill) || ind_drop_any);
+  end
+
+  // ==========================================================================
+  // Record writes
+  // ==========================================================================
+
+  // Old record of the ray at each allocation stage and of the freed slot
+  logic [CACHES-1:0]             old_live;
+  logic [CACHES-1:0][MSHR_W-1:0] old_target;
+  logic [CACHES-1:0]             gone_live;
+  logic [CACHES-1:0][MSHR_W-1:0] gone_target;
+  logic [CACHES-1:0]             stage_freed;
+  logic [CACHES-1:0]             new_valid;
+  logic [CACHES-1:0][MSHR_W-1:0] new_target;
+  logic [CACHES-1:0][MSHR_W-1:0] merge_first;
+  logic [CACHES-1:0]             merge_found;
+  logic [CACHES-1:0]             write;
+  logic [CACHES-1:0]             release_old;
+
+  // A record read here is compared with this cycle's drop again, which keeps
+  // the per-ray compares out of the read path
+  function automatic logic record_dropped(int unsigned c, logic [MSHR_W-1:0] target);
+    if (c == IND) return ind_drop_any;
+    return brick_drop_any && target == brick_drop_index;
+  endfunction
+
+  for (genvar c = 0; c < CACHES; c++) begin : g_stage
+    assign old_target[c] = target_q[c][ray_i[c]];
+    assign old_live[c] = held_q[c][ray_i[c]] && !record_dropped(c, old_target[c]);
+    assign gone_target[c] = target_q[c][slot_free_i];
+    assign gone_live[c] = slot_free_valid_i && held_q[c][slot_free_i] && !record_dropped(
+        c, gone_target[c]
+    );
+    assign stage_freed[c] = slot_free_valid_i && slot_free_i == ray_i[c];
+
+    chf_bcache_first #(
+        .N(MSHRS)
+    ) u_first_merge (
+        .bits_i (merge_target_i[c]),
+        .found_o(merge_found[c]),
+        .index_o(merge_first[c])
+    );
+
+    assign new_valid[c]  = (alloc_i[c] || merge_i[c]) && !stage_freed[c];
+    assign new_target[c] = alloc_i[c] ? alloc_index_i : merge_first[c];
+  end
+
+  // An indirection lookup clears the ray's record at the first pass of its
+  // group, and the first wait of the group takes the record.
+  assign write[IND]       = new_valid[IND] && (look_ind_i || !old_live[IND]);
+  assign release_old[IND] = look_ind_i && old_live[IND] && !stage_freed[IND];
+
+  // A brick record from an earlier group ends at the last pass of this group,
+  // where a new wait can take it over, and is kept while a lane of the group
+  // that hit replays, so the line stays until that lane is served. A new wait
+  // that meets a record still held is not recorded, and the ray is woken at
+  // once to look up again.
+  typedef struct packed {
+    logic             valid;
+    logic [RAY_W-1:0] ray;
+    logic             own;
+    logic             kept;
+  } group_t;
+
+  group_t group_q;
+  group_t group_d;
+  logic   brick_pass;
+  logic   later;
+  logic   own;
+  logic   kept;
+  logic   renew;
+  logic   conflict;
+
+  assign brick_pass = brick_pass_i && !stage_freed[BRICK];
+  assign later = !brick_first_i && group_q.valid && group_q.ray == ray_i[BRICK];
+  assign own = later && group_q.own;
+  assign kept = brick_replay_i || (later && group_q.kept);
+  assign renew = new_valid[BRICK] && old_live[BRICK] && old_target[BRICK] == new_target[BRICK];
+  assign release_old[BRICK] = brick_pass && brick_last_i && old_live[BRICK] && !own && !renew &&
+      !kept;
+  assign write[BRICK] = brick_pass && new_valid[BRICK] && (!old_live[BRICK] || release_old[BRICK]);
+  assign conflict = brick_pass && new_valid[BRICK] && old_live[BRICK] && !own && !renew &&
+      !release_old[BRICK];
+
+  // A ray that keeps its record is woken, so no parked ray holds a pin
+  logic keep_wake;
+  assign keep_wake = brick_pass && brick_last_i && old_live[BRICK] && !own && !renew && kept;
+
+  always_comb begin
+    group_d.valid = brick_pass && brick_first_i && !brick_last_i;
+    group_d.ray   = ray_i[BRICK];
+    group_d.own   = write[BRICK] || renew;
+    group_d.kept  = brick_replay_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q <= '0;
+    end else begin
+      group_q <= group_d;
+    end
+  end
+
+  // ==========================================================================
+  // Records and counts
+  // ==========================================================================
+
+  logic [CACHES-1:0][   RAYS-1:0]             held_d;
+  logic [CACHES-1:0][   RAYS-1:0][MSHR_W-1:0] target_d;
+  logic [ MSHRS-1:0][COUNT_W-1:0]             count_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      held_d[c]   = held_q[c] & ~dropped[c] & ~freed;
+      target_d[c] = target_q[c];
+      if (release_old[c]) held_d[c][ray_i[c]] = 1'b0;
+      if (write[c]) begin
+        held_d[c][ray_i[c]]   = 1'b1;
+        target_d[c][ray_i[c]] = new_target[c];
+      end
+    end
+
+    // One add per count, of at most two new records less at most four ended
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      logic [1:0] added;
+      logic [2:0] ended;
+      added = '0;
+      ended = '0;
+      for (int unsigned c = 0; c < CACHES; c++) begin
+        added += 2'(write[c] && new_target[c] == MSHR_W'(m));
+        ended += 3'(release_old[c] && old_target[c] == MSHR_W'(m));
+        ended += 3'(gone_live[c] && gone_target[c] == MSHR_W'(m));
+      end
+      count_d[m] = count_q[m];
+      if ((brick_drop_any && brick_drop_index == MSHR_W'(m)) || (ind_drop_any && ind_i[m])) begin
+        count_d[m] = '0;
+      end
+      count_d[m] = count_d[m] + COUNT_W'(added) - COUNT_W'(ended);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= '0;
+      count_q <= '0;
+    end else begin
+      held_q  <= held_d;
+      count_q <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    target_q <= target_d;
   end
 
   // ==========================================================================
@@ -128,42 +355,188 @@ module chf_bcache_waiters
   assign pick_valid_o   = pick_any_q && full_q[pick_q] && !freed[pick_q];
 
   // ==========================================================================
+  // Way owner
+  // ==========================================================================
+
+  // One ray at a time owns the ways of the set in which it last failed to
+  // find one. No other ray allocates in that set, so the owner takes the
+  // next way given back there. A turn ends when an owner's pass group, issued
+  // after it became owner, finds a way or no longer needs one, or when its
+  // slot is freed. The next owner is picked round-robin from the way mask and
+  // woken, and only with the mask empty does a ray that fails to find a way
+  // become owner at once.
+  logic             owner_valid_q;
+  logic             owner_known_q;
+  logic             owner_ind_q;
+  logic [SET_W-1:0] owner_set_q;
+  logic [RAY_W-1:0] owner_q;
+  logic             owner_armed_q;
+  logic             owner_blocked_q;
+  logic [RAY_W-1:0] way_pointer_q;
+  logic [RAY_W-1:0] way_pick_q;
+  logic             way_pick_any_q;
+  logic [RAY_W-1:0] way_pick;
+  logic [RAY_W-1:0] way_pick_above;
+  logic [ RAYS-1:0] way_above;
+  logic             way_found_above;
+  logic             way_found_any;
+  logic             way_pick_valid;
+  logic [      1:0] owner_block;
+  logic             owner_issue;
+  logic             owner_group_end;
+  logic             turn_end;
+  logic             owner_open;
+  logic             owner_pick;
+  logic             owner_claim;
+  logic             claim_ind;
+
+  for (genvar r = 0; r < RAYS; r++) begin : g_way_above
+    if (r == RAYS - 1) begin : g_last
+      assign way_above[r] = way_q[r];
+    end else begin : g_compare
+      assign way_above[r] = way_q[r] && RAY_W'(r) >= way_pointer_q;
+    end
+  end
+
+  chf_bcache_first #(
+      .N(RAYS)
+  ) u_first_way_above (
+      .bits_i (way_above),
+      .found_o(way_found_above),
+      .index_o(way_pick_above)
+  );
+
+  chf_bcache_first #(
+      .N(RAYS)
+  ) u_first_way_any (
+      .bits_i (way_q),
+      .found_o(way_found_any),
+      .index_o(way_pick)
+  );
+
+  assign way_pick_valid = way_pick_any_q && way_q[way_pick_q] && !freed[way_pick_q];
+
+  for (genvar c = 0; c < CACHES; c++) begin : g_owner_block
+    assign owner_block[c] = owner_valid_q && block_i[c] && ray_i[c] == owner_q;
+  end
+
+  assign owner_issue = owner_valid_q && issue_i && ray_i[IND] == owner_q;
+  assign owner_group_end = owner_valid_q && brick_pass_i && brick_last_i &&
+      ray_i[BRICK] == owner_q && owner_armed_q;
+  assign turn_end = owner_valid_q && ((slot_free_valid_i && slot_free_i == owner_q) ||
+      (owner_group_end && !owner_blocked_q && !owner_block[BRICK]));
+  assign owner_open = !owner_valid_q || turn_end;
+  assign owner_pick = owner_open && way_pick_valid;
+  assign owner_claim = owner_open && !way_pick_any_q && block_i != '0;
+  assign claim_ind = !block_i[BRICK];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_valid_q   <= 1'b0;
+      owner_known_q   <= 1'b0;
+      owner_ind_q     <= 1'b0;
+      owner_set_q     <= '0;
+      owner_q         <= '0;
+      owner_armed_q   <= 1'b0;
+      owner_blocked_q <= 1'b0;
+      way_pointer_q   <= '0;
+      way_pick_q      <= '0;
+      way_pick_any_q  <= 1'b0;
+    end else begin
+      way_pick_q     <= way_found_above ? way_pick_above : way_pick;
+      way_pick_any_q <= way_found_any;
+
+      if (owner_pick) begin
+        owner_valid_q   <= 1'b1;
+        owner_known_q   <= 1'b0;
+        owner_q         <= way_pick_q;
+        owner_armed_q   <= 1'b0;
+        owner_blocked_q <= 1'b0;
+        way_pointer_q   <= way_pick_q + 1'b1;
+      end else if (owner_claim) begin
+        owner_valid_q   <= 1'b1;
+        owner_known_q   <= 1'b1;
+        owner_ind_q     <= claim_ind;
+        owner_set_q     <= block_set_i[claim_ind];
+        owner_q         <= ray_i[claim_ind];
+        owner_armed_q   <= 1'b0;
+        owner_blocked_q <= 1'b0;
+      end else if (owner_open) begin
+        owner_valid_q <= 1'b0;
+      end else begin
+        // A failed search of the owner names its set
+        for (int unsigned c = 0; c < CACHES; c++) begin
+          if (owner_block[c]) begin
+            owner_known_q <= 1'b1;
+            owner_ind_q   <= 1'(c);
+            owner_set_q   <= block_set_i[c];
+          end
+        end
+        if (owner_issue) begin
+          owner_armed_q   <= 1'b1;
+          owner_blocked_q <= owner_block[IND];
+        end else if (owner_group_end) begin
+          owner_armed_q   <= 1'b0;
+          owner_blocked_q <= 1'b0;
+        end else if (owner_block != '0) begin
+          owner_blocked_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign hold_valid_o = owner_valid_q && owner_known_q;
+  assign hold_ind_o   = owner_ind_q;
+  assign hold_set_o   = owner_set_q;
+  assign hold_owner_o = owner_q;
+
+  // ==========================================================================
   // Wake-ups
   // ==========================================================================
 
-  // A fill or a poison wakes the whole mask, a reservation wakes its ray, and
-  // a released way wakes every ray that waits for a way
+  // A fill or a poison wakes the rays whose records name it, a reservation
+  // wakes its ray, and a released way wakes the way owner. The other rays in
+  // the way mask stay parked until they own a set, so the round-robin pick
+  // always sees them. Without an owner a released way wakes the whole mask.
   logic [RAYS-1:0] stop_wake;
+  logic [RAYS-1:0] way_woken;
   logic [RAYS-1:0] way_wake;
+  logic [     1:0] block_wake;
   logic [     1:0] direct_live;
   logic [     1:0] block_live;
+  logic            conflict_live;
   logic            wake_any;
 
+  assign way_woken = !way_free_i ? '0 : owner_valid_q ? way_q & (RAYS'(1) << owner_q) : way_q;
+
+  for (genvar c = 0; c < CACHES; c++) begin : g_block_wake
+    assign block_wake[c] = block_i[c] && way_free_i && (!owner_valid_q || ray_i[c] == owner_q);
+  end
+
   always_comb begin
-    stop_wake = '0;
-    for (int unsigned m = 0; m < MSHRS; m++) begin
-      if (poison_i[m] || fill_i[m]) stop_wake |= mask_q[m];
-    end
-    stop_wake &= ~freed;
-    way_wake = way_free_i ? way_q & ~freed : '0;
+    stop_wake = (stopped[BRICK] | stopped[IND]) & ~freed;
+    way_wake = way_woken & ~freed;
     wake = stop_wake | way_wake;
-    for (int unsigned r = 0; r < 2; r++) begin
-      if (direct_i[r]) wake[direct_ray_i[r]] = 1'b1;
-      if (block_i[r] && way_free_i) wake[block_ray_i[r]] = 1'b1;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      if (direct_i[c]) wake[ray_i[c]] = 1'b1;
+      if (block_wake[c]) wake[ray_i[c]] = 1'b1;
     end
+    if (conflict || keep_wake) wake[ray_i[BRICK]] = 1'b1;
     if (reserve_i) wake[pick_q] = 1'b1;
+    if (owner_pick) wake[way_pick_q] = 1'b1;
     wake &= ~freed;
   end
 
   // The valid bit is built from its terms, so the 256-bit OR stays off the
   // path from the allocation stage
-  for (genvar r = 0; r < 2; r++) begin : g_direct_live
-    assign direct_live[r] = direct_i[r] && !freed[direct_ray_i[r]];
-    assign block_live[r]  = block_i[r] && way_free_i && !freed[block_ray_i[r]];
+  for (genvar c = 0; c < CACHES; c++) begin : g_direct_live
+    assign direct_live[c] = direct_i[c] && !stage_freed[c];
+    assign block_live[c]  = block_wake[c] && !stage_freed[c];
   end
 
+  assign conflict_live = conflict || keep_wake;
   assign wake_any = stop_wake != '0 || way_wake != '0 || direct_live != '0 || block_live != '0 ||
-      reserve_i;
+      conflict_live || reserve_i || owner_pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,89 +549,68 @@ module chf_bcache_waiters
   end
 
   // ==========================================================================
-  // Masks
+  // Full-file and way masks
   // ==========================================================================
 
-  logic [MSHRS-1:0][RAYS-1:0] mask_d;
-  logic [ RAYS-1:0]           full_d;
-  logic [ RAYS-1:0]           way_d;
-  logic [ RAYS-1:0]           looked_brick;
-  logic [ RAYS-1:0]           looked_ind;
+  logic [RAYS-1:0] full_d;
+  logic [RAYS-1:0] way_d;
 
-  assign looked_brick = look_brick_i ? RAYS'(1) << look_brick_ray_i : '0;
-  assign looked_ind   = look_ind_i ? RAYS'(1) << look_ind_ray_i : '0;
-
-  // The first pass of a group at a cache's allocation stage comes after the
-  // compare of every pass of the group, so the ray leaves every mask of that
-  // cache there. A filled MSHR then drops the ray's pin, and a live one is
-  // joined again by the merge of a lane that still misses, which wins over
-  // the clear in the same cycle. Merges never target a filled MSHR.
+  // A new pass group leaves the full-file and way masks, and rejoins if it
+  // still finds the file full or its set held
   always_comb begin
-    for (int unsigned m = 0; m < MSHRS; m++) begin
-      mask_d[m] = mask_q[m];
-      if (poison_i[m] || free_i[m]) begin
-        mask_d[m] = '0;
-      end else if (alloc_i && alloc_index_i == MSHR_W'(m)) begin
-        mask_d[m] = RAYS'(1) << alloc_ray_i;
-      end else begin
-        mask_d[m] &= ~(ind_i[m] ? looked_ind : looked_brick);
-        for (int unsigned r = 0; r < 2; r++) begin
-          if (merge_i[r] && merge_target_i[r][m]) mask_d[m][merge_ray_i[r]] = 1'b1;
-        end
-      end
-      mask_d[m] &= ~freed;
-    end
-
-    // A new pass group leaves the full-file and way masks, and rejoins if it
-    // still finds the file full or its set held
     full_d = full_q;
-    if (issue_i) full_d[issue_ray_i] = 1'b0;
-    for (int unsigned r = 0; r < 2; r++) begin
-      if (join_i[r]) full_d[join_ray_i[r]] = 1'b1;
+    if (issue_i) full_d[ray_i[IND]] = 1'b0;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      if (join_i[c]) full_d[ray_i[c]] = 1'b1;
     end
     if (reserve_i) full_d[pick_q] = 1'b0;
     full_d &= ~freed;
 
-    way_d = way_free_i ? '0 : way_q;
-    if (issue_i) way_d[issue_ray_i] = 1'b0;
-    for (int unsigned r = 0; r < 2; r++) begin
-      if (block_i[r] && !way_free_i) way_d[block_ray_i[r]] = 1'b1;
+    way_d = way_q & ~way_woken;
+    if (issue_i) way_d[ray_i[IND]] = 1'b0;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      if (block_i[c] && !block_wake[c]) way_d[ray_i[c]] = 1'b1;
     end
     way_d &= ~freed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_q <= '0;
       full_q <= '0;
       way_q  <= '0;
     end else begin
-      mask_q <= mask_d;
       full_q <= full_d;
       way_q  <= way_d;
     end
   end
 
   // ==========================================================================
+  // Unused
+  // ==========================================================================
+
+  logic unused_waiters;
+  assign unused_waiters = ^{filled_i, merge_found};
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Every ray that joined a mask stays in some mask until it is woken, its
-  // slot is freed or it issues a new pass group
+  // Every ray that joined a mask or took a record keeps one until it is
+  // woken, its slot is freed or it issues a new pass group
   logic [RAYS-1:0] joined_q;
   logic [RAYS-1:0] joined;
   logic [RAYS-1:0] issued;
 
-  assign issued = issue_i ? RAYS'(1) << issue_ray_i : '0;
+  assign issued = issue_i ? RAYS'(1) << ray_i[IND] : '0;
 
   always_comb begin
     joined = '0;
-    if (alloc_i) joined[alloc_ray_i] = 1'b1;
-    for (int unsigned r = 0; r < 2; r++) begin
-      if (merge_i[r] && (merge_target_i[r] & ~poison_i) != '0) joined[merge_ray_i[r]] = 1'b1;
-      if (join_i[r]) joined[join_ray_i[r]] = 1'b1;
-      if (block_i[r]) joined[block_ray_i[r]] = 1'b1;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      if (alloc_i[c]) joined[ray_i[c]] = 1'b1;
+      if (merge_i[c] && (merge_target_i[c] & ~poison_i) != '0) joined[ray_i[c]] = 1'b1;
+      if (join_i[c]) joined[ray_i[c]] = 1'b1;
+      if (block_i[c]) joined[ray_i[c]] = 1'b1;
     end
   end
 
@@ -276,9 +628,8 @@ module chf_bcache_waiters
 
   a_issue_leaves_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_i && !(join_i[0] && join_ray_i[0] == issue_ray_i) &&
-      !(join_i[1] && join_ray_i[1] == issue_ray_i) |=> !full_q[$past(
-      issue_ray_i
+      issue_i && !(join_i[0] && ray_i[0] == ray_i[IND]) && !join_i[IND] |=> !full_q[$past(
+      ray_i[IND]
   )])
   else $error("chf_bcache_waiters new pass group left its ray in the full-file mask");
 
@@ -290,7 +641,8 @@ module chf_bcache_waiters
 
   a_alloc_not_stopping :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_i |-> !poison_i[alloc_index_i] && !fill_i[alloc_index_i] && !filled_i[alloc_index_i])
+      alloc_i != '0 |-> !poison_i[alloc_index_i] && !fill_i[alloc_index_i] &&
+          !filled_i[alloc_index_i])
   else $error("chf_bcache_waiters allocation of a busy MSHR");
 
   a_fill_not_filled :
@@ -298,7 +650,8 @@ module chf_bcache_waiters
   else $error("chf_bcache_waiters fill of a filled MSHR");
 
   a_allocated_mask_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> mask_q[alloc_index_i] == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i != '0 |-> count_q[alloc_index_i] == '0)
   else $error("chf_bcache_waiters allocated MSHR still has waiters");
 
   a_wake_valid_matches :
@@ -308,6 +661,57 @@ module chf_bcache_waiters
   a_reserve_waiter :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_i |-> pick_valid_o)
   else $error("chf_bcache_waiters reservation without a valid pick");
+
+  a_one_allocation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_i[0] && alloc_i[1]))
+  else $error("chf_bcache_waiters two allocations in one cycle");
+
+  a_brick_events_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      brick_drop_bits
+  ) && $onehot0(
+      brick_fill_bits
+  ) && $onehot0(
+      ind_fill_bits
+  ))
+  else $error("chf_bcache_waiters two brick drops or two fills of one cache in a cycle");
+
+  a_write_not_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(write[BRICK] && drop[new_target[BRICK]]) && !(write[IND] && drop[new_target[IND]]))
+  else $error("chf_bcache_waiters record written for a dropped MSHR");
+
+  // An allocated MSHR takes its kind in the next cycle, so merges are checked
+  a_record_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(write[BRICK] && !alloc_i[BRICK] && ind_i[new_target[BRICK]]) &&
+      !(write[IND] && !alloc_i[IND] && !ind_i[new_target[IND]]))
+  else $error("chf_bcache_waiters record names an MSHR of the other cache");
+
+  // The second pass of a group reaches the brick allocation stage in the
+  // cycle after the first
+  a_second_pass_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      group_q.valid |-> brick_pass_i && !brick_first_i && ray_i[BRICK] == group_q.ray)
+  else $error("chf_bcache_waiters second pass of a group did not follow the first");
+
+  // Each count equals the number of records that name its MSHR
+  logic [MSHRS-1:0][COUNT_W-1:0] recount;
+  logic                          count_wrong;
+
+  always_comb begin
+    recount = '0;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      for (int unsigned r = 0; r < RAYS; r++) begin
+        if (held_q[c][r]) recount[target_q[c][r]] += COUNT_W'(1);
+      end
+    end
+    count_wrong = recount != count_q;
+  end
+
+  a_count_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !count_wrong)
+  else $error("chf_bcache_waiters pin count differs from the records");
 `endif
 
 endmodule

@@ -19,9 +19,13 @@ module bcache_scenario
   // 0: forty rays on forty bricks of one brick set
   // 1: forty rays on forty indirection lines of one indirection set
   // 2: reservations for rays of an aborted job that stay done
+  // 3: a lane on a pinned line replays for a third sub-bank entry
+  // 4: a ray waiting for a way against later misses on its set
   localparam int SET_THRASH = 0;
   localparam int LINE_THRASH = 1;
   localparam int DONE_RESERVATION = 2;
+  localparam int PIN_REPLAY = 3;
+  localparam int WAY_OWNER = 4;
 
   localparam int RAYS = CFG.rays;
   localparam int MSHRS = CFG.mshrs;
@@ -52,6 +56,28 @@ module bcache_scenario
   localparam int ABORT_AT = 2500;
   localparam int RELEASE_AT = 3500;
   localparam int ABORT_FREE_AT = 30000;
+
+  // Pin and way-owner cases: holders take every way of brick set 0 but one
+  // (case 3) or all of them (case 4) with fills held in memory
+  localparam int WAYS = CFG.cache_ways;
+  localparam int PIN_HOLDERS = WAYS - 1;
+  localparam int PIN_PRELOAD = PIN_HOLDERS;
+  localparam int PIN_RAY = PIN_HOLDERS + 2;
+  localparam int PIN_BLOCKED = PIN_RAY + 1;
+  localparam int PIN_RAYS = PIN_BLOCKED + 1;
+  localparam int PIN_RELEASE_LIMIT = 20000;
+  localparam int LINE_INDEX = 8;
+  localparam int BLOCKED_INDEX = 9;
+  localparam int FIRST_INDEX = 10;
+  localparam int SECOND_INDEX = 11;
+  localparam int OWNER_HOLDERS = WAYS;
+  localparam int OWNER_LATE = 12;
+  localparam int OWNER_RAY = OWNER_HOLDERS + OWNER_LATE;
+  localparam int OWNER_RAYS = OWNER_RAY + 1;
+  localparam int OWNER_BLOCK_AT = 1500;
+  localparam int OWNER_LATE_AT = 2000;
+  localparam int OWNER_RELEASE_AT = 3000;
+  localparam int OWNER_RELEASE_GAP = 600;
 
   // ==========================================================================
   // Device under test
@@ -135,6 +161,14 @@ module bcache_scenario
     unique case (SCENARIO)
       SET_THRASH: return r;
       LINE_THRASH: return 256 * r;
+      PIN_REPLAY: begin
+        if (r < PIN_HOLDERS) return r;
+        if (r == PIN_PRELOAD) return FIRST_INDEX;
+        if (r == PIN_PRELOAD + 1) return SECOND_INDEX;
+        if (r == PIN_RAY) return LINE_INDEX;
+        return BLOCKED_INDEX;
+      end
+      WAY_OWNER: return r;
       default: return r < HOLDERS ? 8 * r : 8 * ((r - HOLDERS) / 7) + 1 + (r - HOLDERS) % 7;
     endcase
   endfunction
@@ -144,7 +178,32 @@ module bcache_scenario
     unique case (SCENARIO)
       SET_THRASH: return CFG.cache_sets * (index + 1);
       LINE_THRASH: return index / 256 + 1;
+      PIN_REPLAY: begin
+        // Sets WAYS-1 and 2*WAYS-1 put the first way of each on the sub-bank
+        // of the last way of set 0
+        if (index == FIRST_INDEX) return CFG.cache_sets * 2 + WAYS - 1;
+        if (index == SECOND_INDEX) return CFG.cache_sets * 3 + 2 * WAYS - 1;
+        return CFG.cache_sets * (index + 1);
+      end
+      WAY_OWNER: return CFG.cache_sets * (index + 1);
       default: return index % 8 == 0 ? index / 8 + 1 : 300 + index;
+    endcase
+  endfunction
+
+  // Fills held in memory until the case releases them
+  function automatic bit held_slot(int slot);
+    unique case (SCENARIO)
+      DONE_RESERVATION: return hold_bricks;
+      PIN_REPLAY: begin
+        return hold_bricks && slot % CFG.cache_sets == 0 && slot / CFG.cache_sets <= PIN_HOLDERS;
+      end
+      WAY_OWNER: begin
+        for (int h = released; h < OWNER_HOLDERS; h++) begin
+          if (slot == entry_slot(h)) return 1'b1;
+        end
+        return 1'b0;
+      end
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -179,6 +238,8 @@ module bcache_scenario
   int        current        [2];
   int        brick_requests;
   bit        hold_bricks;
+  int        released;
+  int        request_order  [$];
 
   task automatic accept_request(int port, mem_rd_req_t request);
     response_t response;
@@ -190,6 +251,7 @@ module bcache_scenario
       response.slot  = int'((request.addr - ATLAS_BASE) >> 9);
       response.ready = cycle + $urandom_range(brick_min, brick_max);
       brick_requests++;
+      request_order.push_back(response.slot);
     end else begin
       response.beats = 1;
       response.slot  = 0;
@@ -221,6 +283,47 @@ module bcache_scenario
   int         ray_done  [RAYS];
   int         pointer;
 
+  // Pin case: the ray's pass after its wake-up carries the two lines that
+  // take both entries of the sub-bank ahead of the pinned line
+  int         pin_step;
+  bit         pin_woken;
+  bit         pin_checked;
+  bit         pin_admitted;
+  int         issued_index[RAYS][LANES];
+
+  function automatic int return_delay(int r);
+    if (SCENARIO == PIN_REPLAY && r == PIN_RAY && pin_step == 1) return 300;
+    if (SCENARIO == PIN_REPLAY && r == PIN_BLOCKED) return 20;
+    return $urandom_range(return_min, return_max);
+  endfunction
+
+  // The pass after the wake-up must replay its pinned lane for the third
+  // entry, and the next pass must still hit the line
+  task automatic check_pin_pass(sample_pass_t pass);
+    if (pin_step == 1) begin
+      if (pass.lane[0].outcome != LANE_SAMPLE || pass.lane[1].outcome != LANE_SAMPLE ||
+          pass.lane[2].outcome != LANE_PENDING) begin
+        fail("setup: the pinned lane did not replay behind two entries of its sub-bank");
+      end
+    end else if (pin_step == 2 && !pin_checked) begin
+      pin_checked = 1'b1;
+      hold_bricks = 1'b0;
+      if (pass.lane[0].outcome != LANE_SAMPLE) begin
+        fail("the pinned line was lost while its lane replayed");
+      end
+    end
+  endtask
+
+  function automatic int lane_index(int r, int l);
+    if (SCENARIO == PIN_REPLAY && r == PIN_RAY && pin_step == 1) begin
+      if (l == 0) return FIRST_INDEX;
+      if (l == 1) return SECOND_INDEX;
+      if (l == 2) return LINE_INDEX;
+      return -1;
+    end
+    return l == 0 ? ray_index(r) : -1;
+  endfunction
+
   function automatic grid_pass_t build_pass(int r);
     grid_pass_t pass;
     pass = '0;
@@ -231,10 +334,14 @@ module bcache_scenario
     pass.side.group_mask = 8'h1;
     pass.floor = fix_t'(32'h7fff_ffff);
     if (!ray_abort[r]) begin
-      pass.lane[0].valid = 1'b1;
-      pass.lane[0].ind_index = 24'(ray_index(r));
-      pass.lane[0].margin = fix_t'(32'h0001_0000);
-      pass.lane[0].dist_scale = dscale_t'(16'h1000);
+      for (int l = 0; l < LANES; l++) begin
+        if (lane_index(r, l) >= 0) begin
+          pass.lane[l].valid = 1'b1;
+          pass.lane[l].ind_index = 24'(lane_index(r, l));
+          pass.lane[l].margin = fix_t'(32'h0001_0000);
+          pass.lane[l].dist_scale = dscale_t'(16'h1000);
+        end
+      end
     end
     return pass;
   endfunction
@@ -256,6 +363,17 @@ module bcache_scenario
     return 1'b1;
   endfunction
 
+  // The first fill read after the held ones is for the ray that blocked
+  // first, although the later rays are issued ahead of it at every wake-up
+  task automatic check_owner_order();
+    if (request_order.size() <= OWNER_HOLDERS) begin
+      fail("no fill read after the held ones");
+    end else if (request_order[OWNER_HOLDERS] != entry_slot(OWNER_RAY)) begin
+      fail($sformatf("slot %0d was read before slot %0d of the first ray waiting for a way",
+                     request_order[OWNER_HOLDERS], entry_slot(OWNER_RAY)));
+    end
+  endtask
+
   // ==========================================================================
   // Cycle model
   // ==========================================================================
@@ -266,7 +384,12 @@ module bcache_scenario
     pointer = 0;
     brick_requests = 0;
     current = '{-1, -1};
-    hold_bricks = SCENARIO == DONE_RESERVATION;
+    hold_bricks = SCENARIO == DONE_RESERVATION || SCENARIO == PIN_REPLAY;
+    released = 0;
+    pin_step = 0;
+    pin_woken = 1'b0;
+    pin_checked = 1'b0;
+    pin_admitted = 1'b0;
     if (!$value$plusargs("brick_min=%d", brick_min)) brick_min = 100;
     if (!$value$plusargs("brick_max=%d", brick_max)) brick_max = 300;
     if (!$value$plusargs("return_min=%d", return_min)) return_min = 40;
@@ -297,8 +420,12 @@ module bcache_scenario
     done_o   = 1'b0;
     errors_o = 0;
     wait (rst_n);
-    if (SCENARIO == DONE_RESERVATION) admit(0, HOLDERS);
-    else admit(0, THRASH_RAYS);
+    unique case (SCENARIO)
+      DONE_RESERVATION: admit(0, HOLDERS);
+      PIN_REPLAY: admit(0, PIN_RAY);
+      WAY_OWNER: admit(0, OWNER_HOLDERS);
+      default: admit(0, THRASH_RAYS);
+    endcase
     forever begin
       @(posedge clk);
       cycle++;
@@ -306,28 +433,40 @@ module bcache_scenario
       // Pass outcomes
       if (sample_valid && sample.side.kind != PASS_TOKEN) begin
         int r;
+        bit served;
         r = int'(sample.side.slot);
         if (ray_state[r] != RAY_FLIGHT) fail($sformatf("ray %0d returned while not in flight", r));
+        served = 1'b1;
         if (sample.side.kind != PASS_FINISH) begin
-          unique case (sample.lane[0].outcome)
-            LANE_SAMPLE: begin
-              ray_served[r] = 1'b1;
-              for (int b = 0; b < 8; b++) begin
-                if (sample.lane[0].sample[b] != brick_byte(entry_slot(ray_index(r)))) begin
-                  fail($sformatf("ray %0d read another brick", r));
-                  break;
+          for (int l = 0; l < LANES; l++) begin
+            if (issued_index[r][l] < 0) continue;
+            unique case (sample.lane[l].outcome)
+              LANE_SAMPLE: begin
+                for (int b = 0; b < 8; b++) begin
+                  if (sample.lane[l].sample[b] != brick_byte(entry_slot(issued_index[r][l]))) begin
+                    fail($sformatf("ray %0d lane %0d read another brick", r, l));
+                    break;
+                  end
                 end
               end
-            end
-            LANE_PENDING: ;
-            default: fail($sformatf("ray %0d lane outcome %s", r, sample.lane[0].outcome.name()));
-          endcase
+              LANE_PENDING: served = 1'b0;
+              default: begin
+                fail($sformatf(
+                     "ray %0d lane %0d outcome %s", r, l, sample.lane[l].outcome.name()));
+              end
+            endcase
+          end
+          if (SCENARIO == PIN_REPLAY && r == PIN_RAY) check_pin_pass(sample);
         end
+        ray_served[r] = served;
         ray_park[r]   = sample.park;
-        ray_return[r] = cycle + $urandom_range(return_min, return_max);
+        ray_return[r] = cycle + return_delay(r);
       end
 
       // Wake-ups, then returns, so a wake in the return cycle is kept
+      if (wake_valid && wake_mask[PIN_RAY] && SCENARIO == PIN_REPLAY && pin_admitted) begin
+        pin_woken = 1'b1;
+      end
       if (wake_valid) begin
         for (int r = 0; r < RAYS; r++) begin
           if (wake_mask[r] && ray_state[r] == RAY_PARKED) ray_state[r] = RAY_READY;
@@ -374,9 +513,10 @@ module bcache_scenario
             current[p] = -1;
           end
         end
-        if (current[p] < 0 && !(p == 0 && hold_bricks)) begin
+        if (current[p] < 0) begin
           for (int i = 0; i < responses[p].size(); i++) begin
-            if (responses[p][i].ready <= cycle) begin
+            if (responses[p][i].ready <= cycle && !(p == 0 && held_slot(responses[p][i].slot)))
+            begin
               current[p] = i;
               break;
             end
@@ -419,13 +559,52 @@ module bcache_scenario
         end
       end
 
-      // Issue, one pass per cycle, round-robin over ready rays
+      // Pin case: the pin ray misses the last way of set 0 once the other
+      // ways are held, and a ray blocked on the set waits for that way
+      if (SCENARIO == PIN_REPLAY) begin
+        if (cycle == PARK_AT) begin
+          if (brick_requests != PIN_HOLDERS + 2) fail($sformatf("%0d fills", brick_requests));
+          if (!all_done(PIN_PRELOAD, 2)) fail("preloaded lines not read");
+          admit(PIN_RAY, 1);
+          pin_admitted = 1'b1;
+        end
+        if (pin_admitted && ray_state[PIN_RAY] == RAY_PARKED && ray_state[PIN_BLOCKED] == RAY_FREE &&
+            ray_done[PIN_BLOCKED] < 0) begin
+          admit(PIN_BLOCKED, 1);
+        end
+      end
+
+      // Way-owner case: every way of set 0 held, the ray under test blocks
+      // first, later rays block behind it, then the fills are released
+      if (SCENARIO == WAY_OWNER) begin
+        if (cycle == OWNER_BLOCK_AT) begin
+          if (brick_requests != OWNER_HOLDERS) fail($sformatf("%0d fills held", brick_requests));
+          admit(OWNER_RAY, 1);
+        end
+        if (cycle == OWNER_LATE_AT) begin
+          if (ray_state[OWNER_RAY] != RAY_PARKED) fail("ray under test not parked");
+          admit(OWNER_HOLDERS, OWNER_LATE);
+        end
+        if (cycle >= OWNER_RELEASE_AT && (cycle - OWNER_RELEASE_AT) % OWNER_RELEASE_GAP == 0 &&
+            released < OWNER_HOLDERS) begin
+          released++;
+        end
+      end
+
+      // Issue, one pass per cycle, round-robin over ready rays. The way-owner
+      // case issues the lowest ready slot first, so the ray under test, in
+      // the highest slot, is the last of every group that is woken together.
       grid_valid <= 1'b0;
       for (int k = 0; k < RAYS; k++) begin
         int r;
-        r = (pointer + k) % RAYS;
+        r = SCENARIO == WAY_OWNER ? k : (pointer + k) % RAYS;
         if (ray_state[r] == RAY_READY) begin
+          if (SCENARIO == PIN_REPLAY && r == PIN_RAY) begin
+            pin_step = pin_step == 0 && !pin_woken ? 0 : pin_step + 1;
+            if (pin_step > 2) pin_step = 2;
+          end
           grid <= build_pass(r);
+          for (int l = 0; l < LANES; l++) issued_index[r][l] = lane_index(r, l);
           grid_valid <= 1'b1;
           ray_state[r] = RAY_FLIGHT;
           ray_served[r] = 1'b0;
@@ -446,6 +625,17 @@ module bcache_scenario
         end
         if (cycle == ABORT_FREE_AT) begin
           fail("rays of the second job did not finish while the aborted rays stayed done");
+          break;
+        end
+      end else if (SCENARIO == PIN_REPLAY || SCENARIO == WAY_OWNER) begin
+        if (all_done(0, SCENARIO == PIN_REPLAY ? PIN_RAYS : OWNER_RAYS)) begin
+          if (SCENARIO == PIN_REPLAY && !pin_checked) fail("pinned lane never replayed");
+          if (SCENARIO == WAY_OWNER) check_owner_order();
+          $display("%s: done by cycle %0d", label(), cycle);
+          break;
+        end
+        if (cycle == FINISH_LIMIT) begin
+          fail("rays of the case did not finish");
           break;
         end
       end else begin

@@ -99,9 +99,13 @@ module tb_bcache;
   bit set_thrash_done;
   bit line_thrash_done;
   bit done_reservation_done;
+  bit pin_replay_done;
+  bit way_owner_done;
   int set_thrash_errors;
   int line_thrash_errors;
   int done_reservation_errors;
+  int pin_replay_errors;
+  int way_owner_errors;
 
   bcache_scenario #(
       .CFG     (CFG),
@@ -125,6 +129,22 @@ module tb_bcache;
   ) u_done_reservation (
       .done_o  (done_reservation_done),
       .errors_o(done_reservation_errors)
+  );
+
+  bcache_scenario #(
+      .CFG     (CFG),
+      .SCENARIO(3)
+  ) u_pin_replay (
+      .done_o  (pin_replay_done),
+      .errors_o(pin_replay_errors)
+  );
+
+  bcache_scenario #(
+      .CFG     (CFG),
+      .SCENARIO(4)
+  ) u_way_owner (
+      .done_o  (way_owner_done),
+      .errors_o(way_owner_errors)
   );
 
   // The staging bank answers the token index in the same cycle
@@ -1400,10 +1420,12 @@ module tb_bcache;
     if (cover_bypass == 0) fail("not covered: previous-cycle allocation bypass");
     if (cover_release == 0) fail("not covered: unused reservation released");
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
-    if (!set_thrash_done || !line_thrash_done || !done_reservation_done) begin
+    if (!set_thrash_done || !line_thrash_done || !done_reservation_done || !pin_replay_done ||
+        !way_owner_done) begin
       fail("directed cases still running at the end of the test");
     end
-    errors += set_thrash_errors + line_thrash_errors + done_reservation_errors;
+    errors += set_thrash_errors + line_thrash_errors + done_reservation_errors +
+        pin_replay_errors + way_owner_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
