@@ -568,8 +568,8 @@ module bcache_scenario
           admit(PIN_RAY, 1);
           pin_admitted = 1'b1;
         end
-        if (pin_admitted && ray_state[PIN_RAY] == RAY_PARKED && ray_state[PIN_BLOCKED] == RAY_FREE &&
-            ray_done[PIN_BLOCKED] < 0) begin
+        if (pin_admitted && brick_requests == PIN_HOLDERS + 3 &&
+            ray_state[PIN_BLOCKED] == RAY_FREE && ray_done[PIN_BLOCKED] < 0) begin
           admit(PIN_BLOCKED, 1);
         end
       end
