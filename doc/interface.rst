@@ -745,18 +745,20 @@ Invalidate against a fill in flight             The fill is discarded and its wa
                                                 they read memory again
 Fill of a line whose rays all left              The line is installed normally
 Primary miss with every way of its set held by  The ray parks. One such ray at a time owns
-live MSHRs or filled lines not yet looked up    its set, and no other ray allocates there.
-                                                The owner is woken whenever an MSHR gives a
-                                                way back (a pin ends or a fill is
-                                                invalidated), so it takes the next way given
-                                                back in its set. The first ray to park while
-                                                none waits becomes owner. Each later owner is
-                                                picked round-robin over the ray slots among
-                                                the parked rays and woken, so no other slot
-                                                owns twice before a parked ray owns once. A
-                                                turn ends when a pass group that the owner
-                                                issues after it became owner finds a way or
-                                                needs none, or when its slot is freed
+live MSHRs or filled lines not yet looked up    its set, and while it does, a miss of any
+                                                other ray there parks in the same way. The
+                                                owner is woken whenever an MSHR gives a way
+                                                back (a pin ends or a fill is invalidated),
+                                                so once it has found its set held it takes
+                                                the next way given back there. The first ray
+                                                to park while none waits becomes owner. Each
+                                                later owner is picked round-robin over the
+                                                ray slots among the parked rays and woken, so
+                                                no other slot owns twice before a parked ray
+                                                owns once. A turn ends when a pass group that
+                                                the owner issues after it became owner finds
+                                                a way or needs none, or when its slot is
+                                                freed
 Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
                                                 reserved for one waiting ray, round-robin
 Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR
