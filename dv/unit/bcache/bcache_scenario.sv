@@ -75,8 +75,8 @@ module bcache_scenario
   localparam int OWNER_RAY = OWNER_HOLDERS + OWNER_LATE;
   localparam int OWNER_RAYS = OWNER_RAY + 1;
   localparam int OWNER_BLOCK_AT = 1500;
-  localparam int OWNER_LATE_AT = 2000;
-  localparam int OWNER_RELEASE_AT = 3000;
+  localparam int OWNER_BLOCK_LIMIT = 4000;
+  localparam int OWNER_RELEASE_DELAY = 1000;
   localparam int OWNER_RELEASE_GAP = 600;
 
   // ==========================================================================
@@ -239,6 +239,7 @@ module bcache_scenario
   int        brick_requests;
   bit        hold_bricks;
   int        released;
+  int        late_at;
   int        request_order  [$];
 
   task automatic accept_request(int port, mem_rd_req_t request);
@@ -386,6 +387,7 @@ module bcache_scenario
     current = '{-1, -1};
     hold_bricks = SCENARIO == DONE_RESERVATION || SCENARIO == PIN_REPLAY;
     released = 0;
+    late_at = -1;
     pin_step = 0;
     pin_woken = 1'b0;
     pin_checked = 1'b0;
@@ -581,11 +583,17 @@ module bcache_scenario
           if (brick_requests != OWNER_HOLDERS) fail($sformatf("%0d fills held", brick_requests));
           admit(OWNER_RAY, 1);
         end
-        if (cycle == OWNER_LATE_AT) begin
-          if (ray_state[OWNER_RAY] != RAY_PARKED) fail("ray under test not parked");
+        // The later rays start once the ray under test waits for a way
+        if (late_at < 0 && cycle > OWNER_BLOCK_AT && dut.u_waiters.way_q[OWNER_RAY]) begin
+          late_at = cycle;
           admit(OWNER_HOLDERS, OWNER_LATE);
         end
-        if (cycle >= OWNER_RELEASE_AT && (cycle - OWNER_RELEASE_AT) % OWNER_RELEASE_GAP == 0 &&
+        if (late_at < 0 && cycle == OWNER_BLOCK_LIMIT) begin
+          fail("setup: the ray under test never waited for a way");
+          late_at = cycle;
+        end
+        if (late_at >= 0 && cycle >= late_at + OWNER_RELEASE_DELAY &&
+            (cycle - late_at - OWNER_RELEASE_DELAY) % OWNER_RELEASE_GAP == 0 &&
             released < OWNER_HOLDERS) begin
           released++;
         end
