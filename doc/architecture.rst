@@ -322,7 +322,7 @@ done queue as deep as the number of slots. It writes each result as one
 8-byte write at result array + 8 * index. When the write's response has
 returned it reports ``slot_free`` with the slot and its epoch slot, in the
 order of the responses, which frees the slot
-in ``chf_rayq``, clears it from every waiter mask in ``chf_bcache`` and drops
+in ``chf_rayq``, clears its waiter records in ``chf_bcache`` and drops
 its reference in ``chf_epoch``. A job completes in job-slot order once its
 ``job_admitted`` has arrived, all its admitted rays' results are written and
 their responses have returned: the status word is written, and after its
@@ -395,7 +395,7 @@ Brick allocate 6     ``chf_bcache_brick``   Merge, allocation, bank read
 Outcome        9     ``chf_bcache_outcome`` Lane outcome, statistics
 ============== ===== ====================== ===========================================
 
-Both caches share the MSHR file (``chf_bcache_mshr``), the waiter masks
+Both caches share the MSHR file (``chf_bcache_mshr``), the waiter records
 (``chf_bcache_waiters``) and one allocation per cycle. Fill beats are taken by
 ``chf_bcache_fill``.
 
@@ -408,46 +408,55 @@ installs the line and turns the MSHR filled. An invalidate turns a live MSHR
 poisoned, which holds no way and drops its fill. A poisoned MSHR frees when
 its fill has returned, and a filled MSHR frees when its pin ends.
 
-Each MSHR has a waiter mask of ray slots. While it is live the mask holds
-the ray that allocated it and the rays that merged into it. The fill wakes
-every ray in the mask and keeps the mask as the pin mask. A merge in the
-cycle of the last beat wakes the ray at once and also sets its pin bit.
+Each ray slot holds one wait record per cache, a valid bit and the index
+of the MSHR that the ray waits on, and each MSHR counts the records that
+name it. While an MSHR is live its records are those of the ray that
+allocated it and of the rays that merged into it. A fill or a poison wakes
+every ray whose record names the MSHR, by one compare per slot, and after a
+fill the records stay as the line's pins. A merge in the cycle of the last
+beat wakes the ray at once and can also take its record. A ray waits on at
+most one MSHR of each cache, so lanes of a pass group that miss on other
+lines of that cache stay pending and look up again when the ray is woken.
 
 7.3 Pinned lines
 ----------------
 
-A filled line is pinned. Its way is never chosen as a victim until every ray
-in the pin mask has looked the line up again, or its slot has been freed, or
-the line has been invalidated. A ray has looked the line up when the first
-pass of its next pass group reaches that cache's allocation stage. That pass
-comes after the compare of every pass of the group, and the way it hit keeps
-its data for one more cycle, because a new fill cannot write it earlier.
-The same pass clears the ray's bit in the masks of live MSHRs of that cache,
-and a lane that still misses merges again in the same cycle. The victim of a
+A filled line is pinned while its MSHR's count is not zero. Its way is
+never chosen as a victim until every ray whose record names it has looked
+the line up again, or its slot has been freed, or the line has been
+invalidated. An indirection record ends at the first pass of the ray's next
+pass group, and a brick record at the last pass of that group, when these
+passes reach the cache's allocation stage. Those passes come after the
+compare of every pass of the group, and the way hit keeps its data for one
+more cycle, because a new fill cannot write it earlier. A brick record stays
+through a group in which a lane that hit replays for a third sub-bank entry
+or a fill beat, and the ray is then woken at once, so a pinned ray is never
+parked. A pass that still misses takes a new record in the same cycle. The victim of a
 primary miss is a way of its set that no live or filled MSHR holds. The
 indirection cache and the brick cache follow the same rules. A filled MSHR
 is not free, so each miss holds its MSHR for one more loop of its waiters
 after the fill.
 
 A primary miss that finds every way of its set held waits for a way. The ray
-joins the way mask and parks. Every poison and every end of a pin gives a way
-back and wakes the whole way mask. A miss that waits for a way in the cycle
-of such an event is woken at once. The way mask is cleared for a ray when it
-issues a new pass group and when its slot is freed.
+joins the way mask and parks. One ray of the mask at a time owns a set. The
+first ray that joins an empty mask becomes owner, and no other ray allocates
+in the owner's set while its set is known. Every poison and every end of a
+pin gives a way back and wakes the owner, which takes the next way given
+back in its set. A turn ends when a pass group that the owner issued after
+it became owner returns without finding its set held, or when its slot is
+freed. The next owner is then picked round-robin over the ray slots of the
+mask and woken.
 
 Progress follows from three bounds. A filled MSHR frees within the time a woken ray
 needs to be issued again and reach the allocation stage, because every ray
-in its pin mask was woken by the fill and parks again only after issuing
+with a record naming it was woken by the fill and parks again only after issuing
 another pass group. A woken merge waiter therefore finds its line at its next
 lookup, unless the line was invalidated, in which case it reads memory
-again. A way waiter is woken whenever a way is given back, and every way is
-given back within a fill latency plus that pin time. Two cases fall outside
-these bounds. A way waiter has no priority over a new miss on the same set,
-so its number of retries is not bounded, although every retry follows a way
-given back to some miss. A lane that hit its pinned line but was displaced by
-a bank conflict or a fill beat replays without the pin. A ray that finished
-with a memory error in the group that joined a mask keeps its pin until its
-slot is freed.
+again. The owner of a set is woken whenever a way is given back, and every
+way is given back within a fill latency plus that pin time. A way waiter gets a way
+after at most one turn of every other ray slot, because no other slot owns
+a set twice before it owns once. A ray that finished with a memory error in
+the group that took a record keeps its pin until its slot is freed.
 
 7.4 Full MSHR file
 ------------------
@@ -485,9 +494,10 @@ A fill beat writes one entry in both copies of four sub-banks, one in each
 bank of its half. It takes the first cycle in which no lane at the bank
 stage reads any of them, or the next cycle if it has already waited one, and
 then the lanes that read them replay. A lookup that compared against a
-victim's old tag reads the banks no later than the cycle of the first beat.
-Such a read either touches other sub-banks than the beat, or holds the beat
-off, so it always returns the old line.
+victim's old tag reads the banks one cycle after the victim's MSHR is
+granted. Each MSHR has a settled flag that is set two cycles after its
+grant, and its beats are offered only once the flag is set, so such a read
+always returns the old line.
 
 The following table gives the bank macros of each build, all of them
 ``fakeram7_128x64`` as chosen by ``chf_ram_sp``. The area is the macro

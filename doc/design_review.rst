@@ -302,13 +302,71 @@ The following table gives the findings.
      - A ray waiting for a way is woken when one is given back, but a new
        miss on the same set can take the way first, without bound
      - Medium
-     - None in this release. Every retry follows a way given back to some
-       miss, so the unit makes progress, but one ray can starve
-     - Known issue
+     - One ray at a time owns a set that has no way to give. No other ray
+       allocates there while it owns it, a way given back wakes the owner,
+       and the next owner is picked round-robin, so a waiting ray gets a way
+       after at most one turn of every other ray slot
+     - ``dv/unit/bcache`` (case 4), ``set_thrash``, ``make model``
    * - A9
      - A lane that hit its pinned line but replayed for a bank conflict or a
        fill beat lost its pin, so the line could be evicted before its
        replay
      - Low
-     - None in this release. The replay misses and fills the line again
-     - Known issue
+     - A brick record stays through a group in which a lane that hit
+       replays, and the ray is woken at once, so it is never parked with a
+       pin
+     - ``dv/unit/bcache`` (case 3)
+
+5 Review of the two-copy sub-banks
+==================================
+
+The second copy of every brick-cache sub-bank and the rotated row mapping
+were reviewed by a reviewer who had only the requirements and the
+specification. The reviewer worked fill beats against lane reads on both
+copies, two fills to one set, invalidates of lines being filled and read,
+four lanes on one bank, the last row and way, and the two-way layout build,
+and recomputed the macro budget (128 macros of 128 x 64 bits in the full
+build, 32 in the layout build). No case returned wrong data, lost or
+duplicated a sample, hung or used a macro port twice in a cycle. The
+following table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A lane that will replay for a third sub-bank entry still holds off a
+       fill beat on its sub-bank, so the beat is forced a cycle later and
+       can displace a lane of the next pass
+     - Low
+     - None in this release, because only fill latency is lost. The
+       specification states that every lane that hit on the sub-bank holds
+       the beat off
+     - Reading
+   * - B2
+     - The protocol models still described fill beats that wait for an idle
+       way, and were not rerun after the change
+     - Medium
+     - Rule 10 and the pipeline model follow the rotated sub-banks, and the
+       models were rerun
+     - ``make model``
+   * - B3
+     - The protocol models and the design document credited the wait for an
+       idle sub-bank with keeping a beat from overwriting a line that a
+       lookup had compared against. In the design the MSHR's settled flag
+       does that
+     - Low
+     - Both documents describe the settled flag
+     - Reading, ``dv/unit/bcache``
+   * - B4
+     - The specification did not say how the victim way is chosen, so the
+       lanes that replay and the HITS, CONFLICTS, REPLAYS and PASSES counts
+       could not be predicted
+     - Low
+     - The victim rule is specified
+     - Reading

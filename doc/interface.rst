@@ -719,7 +719,10 @@ Lanes of one pass on different entries of one   Two entries are read, taken in l
 sub-bank                                        lane that needs a third entry in any bank
                                                 replays. Results are unchanged
 Fill beat and lanes on a sub-bank that it       The beat yields for at most one cycle, then
-writes                                          writes, and those lanes replay
+writes                                          writes, and those lanes replay. Every lane
+                                                that hit on the sub-bank holds the beat off,
+                                                a lane that replays for a third entry
+                                                included
 Two lanes missing on two bricks in one cycle    One MSHR is allocated, the other lane replays
 Lookup in the cycle a fill ends                 The lookup sees the line valid (a hit), or, if
                                                 it merged, the ray is woken in the same cycle
@@ -791,3 +794,11 @@ is the way count (CONFIG) and s is the brick's slot modulo the set count
 (16). Lanes are placed in lane order, and a lane that replays takes no entry.
 Fill beat n of a line writes entry (s, n & 7) of one sub-bank in each of the
 banks 4 * (n >> 3) to 4 * (n >> 3) + 3.
+
+A primary miss takes as its victim the lowest-numbered way of its set that
+holds no valid line and that no live or filled MSHR holds. Where there is
+none, it takes the first way at or after the set's pointer that no MSHR
+holds, counting up modulo W. Each set's pointer is zero after reset and is
+set to the way after the victim at every allocation in that set. The
+victim way fixes the sub-bank rows of the line, so it decides which lanes
+replay and the counts of HITS, CONFLICTS, REPLAYS and PASSES.

@@ -334,12 +334,11 @@ the counterexample of section 6 that forced it.
    * - 11
      - A beat is never written into a way before every lookup that compared
        against the way's old tag has read the banks. With compare,
-       allocation and bank read in consecutive stages no counter is needed,
-       because the first beat cannot be written earlier than two cycles after
-       its allocation (one for the request, one through the fill FIFO), which
-       is the cycle of the last such read, and rule 10 then holds it off.
-       The pipeline model gives the same result with and without such a
-       counter. A bank read placed further from the compare needs one.
+       allocation and bank read in consecutive stages the last such read is
+       one cycle after the allocation. Each MSHR's settled flag is set two
+       cycles after its allocation, and its beats are offered only once it
+       is set, so this rule does not depend on rule 10. A bank read placed
+       further from the compare needs a longer hold.
      - Section 5, decided
    * - 12
      - The last beat writes its row, sets the tag valid and turns the MSHR
