@@ -44,6 +44,38 @@ class chf_shape;
     return offset + extent;
   endfunction
 
+  // Half extent along one grid axis
+  function real extent(int axis);
+    case (kind)
+      SHAPE_BOX:   return size[axis];
+      SHAPE_TORUS: return (axis < 2) ? size[0] + size[1] : size[1];
+      default:     return size[0];
+    endcase
+  endfunction
+
+  // Distance in grid units to the nearest grid face, negative when it pokes out
+  function real clearance(int log2[3]);
+    real nearest;
+    nearest = 1.0e9;
+    for (int a = 0; a < 3; a++) begin
+      real low;
+      real high;
+      low  = center[a] - extent(a);
+      high = real'(1 << log2[a]) - (center[a] + extent(a));
+      if (low < nearest) nearest = low;
+      if (high < nearest) nearest = high;
+    end
+    return nearest;
+  endfunction
+
+  function string image();
+    case (kind)
+      SHAPE_BOX:   return $sformatf("box %.2f x %.2f x %.2f", size[0], size[1], size[2]);
+      SHAPE_TORUS: return $sformatf("torus %.2f, %.2f", size[0], size[1]);
+      default:     return $sformatf("sphere %.2f", size[0]);
+    endcase
+  endfunction
+
   // Signed distance in grid units
   function real distance(real x, real y, real z);
     real px;
@@ -78,6 +110,7 @@ endclass
 
 // A shape baked into a grid of bricks with its indirection entries
 class chf_asset;
+  string           name;
   int              log2       [3];
   real             quant;
   chf_shape        shapes     [$];
@@ -98,17 +131,28 @@ class chf_asset;
     end
     return best;
   endfunction
+
+  // Grid units from the geometry to the region outside the grid
+  function real clearance();
+    real nearest;
+    nearest = 1.0e9;
+    foreach (shapes[i])
+    if (shapes[i].clearance(log2) < nearest) nearest = shapes[i].clearance(log2);
+    return nearest;
+  endfunction
 endclass
 
 // World placement of an asset as one instance record
 class chf_placement;
   chf_asset        asset;
-  real             center       [ 3];
+  real             center            [ 3];
   real             scale;
   real             angle;
   real             margin_world;
-  real             half_world   [ 3];
-  bit       [31:0] words        [16];
+  real             clearance_world;
+  bit              exceeds_clearance;
+  real             half_world        [ 3];
+  bit       [31:0] words             [16];
 endclass
 
 class chf_scene_builder;
@@ -201,12 +245,17 @@ class chf_scene_builder;
   function chf_asset bake(chf_shape shapes[$], int lx, int ly, int lz, real quant = 16.0,
                           int absent_from = 120);
     chf_asset asset;
+    string    label;
     asset       = new();
     asset.log2  = '{lx, ly, lz};
     asset.quant = quant;
     foreach (shapes[i]) asset.shapes.push_back(shapes[i]);
+    label = (shapes.size() == 1) ? shapes[0].image() : $sformatf("%0d shapes", shapes.size());
+    asset.name = $sformatf("asset %0d (%s in %0d x %0d x %0d bricks)", assets.size(), label,
+                           1 << lx, 1 << ly, 1 << lz);
+
     // Each asset starts on its own indirection line
-    next_entry       = (next_entry + 15) & ~15;
+    next_entry = (next_entry + 15) & ~15;
     asset.ind_offset = 16'(next_entry);
     next_entry += asset.entries();
     for (int iz = 0; iz < (1 << lz); iz++)
@@ -242,8 +291,83 @@ class chf_scene_builder;
   // Instances
   // ==========================================================================
 
+  // Largest stretch of the record's world-to-grid map, an upper bound of its
+  // norm from the Gershgorin bound on M'M, so that the clearance in world
+  // units is never overstated by the coefficients' rounding
+  static function real stretch(bit [31:0] words[16]);
+    bit  [15:0] raw    [9];
+    real        matrix [3] [3];
+    real        widest;
+    raw = '{
+        words[8][15:0],
+        words[8][31:16],
+        words[9][15:0],
+        words[9][31:16],
+        words[10][15:0],
+        words[10][31:16],
+        words[11][15:0],
+        words[11][31:16],
+        words[12][15:0]
+    };
+    for (int r = 0; r < 3; r++)
+    for (int c = 0; c < 3; c++) matrix[r][c] = real'($signed(raw[3*r+c]));
+    widest = 0.0;
+    for (int a = 0; a < 3; a++) begin
+      real row;
+      row = 0.0;
+      for (int b = 0; b < 3; b++) begin
+        real product;
+        product = 0.0;
+        for (int k = 0; k < 3; k++) product += matrix[k][a] * matrix[k][b];
+        row += chf_shape::absr(product);
+      end
+      if (row > widest) widest = row;
+    end
+    return $sqrt(widest) / 1024.0;
+  endfunction
+
+  // World distance from the geometry to the outside of the record's grid
+  static function real clearance_world(chf_asset asset, bit [31:0] words[16]);
+    real spread;
+    real nearest;
+    spread  = stretch(words);
+    nearest = asset.clearance();
+    if (nearest <= 0.0) return 0.0;
+    if (spread <= 0.0) return 1.0e9;
+    return nearest / spread;
+  endfunction
+
+  // Rules of the instance record on the margin, checked on the record's words
+  function void check_margin(chf_placement inst);
+    real margin;
+    real representable;
+    real clearance;
+    margin        = real'(inst.words[6]) / 65536.0;
+    representable = 127.0 * real'(inst.words[7][31:16]) / 4096.0;
+    clearance     = clearance_world(inst.asset, inst.words);
+    if (inst.words[6][31]) $error("%s: margin %.5f is not below 2^31", inst.asset.name, margin);
+    if (margin > representable)
+      $error(
+          "%s: margin %.5f exceeds the representable distance %.5f",
+          inst.asset.name,
+          margin,
+          representable
+      );
+    if (!inst.exceeds_clearance && margin > clearance)
+      $error(
+          "%s: margin %.5f exceeds the grid's clearance %.5f around the geometry",
+          inst.asset.name,
+          margin,
+          clearance
+      );
+  endfunction
+
+  // The margin is the requested fraction of the representable distance,
+  // clamped to the grid's clearance unless exceed_clearance asks for an
+  // illegal instance on purpose
   function chf_placement place(chf_asset asset, real x, real y, real z, real scale = 0.5,
-                               real angle = 0.0, real margin_fraction = 0.9);
+                               real angle = 0.0, real margin_fraction = 0.9,
+                               bit exceed_clearance = 0);
     chf_placement inst;
     longint       coefficient   [3] [3];
     longint       center_raw    [3];
@@ -303,14 +427,21 @@ class chf_scene_builder;
       inst.words[3+a] = fix16(inst.center[a] + inst.half_world[a]);
     end
 
-    // Margin within what a sample can represent, and the distance scale
-    representable     = 127.0 / (asset.quant * scale);
-    inst.margin_world = margin_fraction * representable;
-    inst.words[6]     = fix16(inst.margin_world);
-    dscale            = round_real(4096.0 / (asset.quant * scale));
+    // Margin within what a sample can represent and within the grid's clearance
+    representable          = 127.0 / (asset.quant * scale);
+    inst.clearance_world   = clearance_world(asset, inst.words);
+    inst.exceeds_clearance = exceed_clearance;
+    inst.margin_world      = margin_fraction * representable;
+    inst.words[6]          = fix16(inst.margin_world);
+    if (!exceed_clearance && real'(inst.words[6]) / 65536.0 > inst.clearance_world) begin
+      inst.words[6]     = 32'(longint'($floor(inst.clearance_world * 65536.0)));
+      inst.margin_world = real'(inst.words[6]) / 65536.0;
+    end
+    dscale = round_real(4096.0 / (asset.quant * scale));
     if (dscale < 1) dscale = 1;
     if (dscale > 65535) dscale = 65535;
     inst.words[7] = {16'(dscale), asset.ind_offset};
+    check_margin(inst);
     instances.push_back(inst);
     return inst;
   endfunction

@@ -39,7 +39,12 @@ class chf_protocol_test extends chf_test;
     env.axi.read_latency = 24;
     env.axi.log_reads    = 1;
     grid                 = env.scene.bake_one(SHAPE_SPHERE, 2.5, 0.0, 0.0, 3, 3, 1);
-    placement            = env.scene.place(grid, 20.0, 20.0, 20.0, 0.5, 0.0, 0.9);
+
+    // The sphere overfills the two-brick slab so that every entry is present,
+    // and the margin exceeds the clearance on purpose so that rays aimed at
+    // corner bricks outside the world box still select the instance
+    placement = env.scene.place(grid, 20.0, 20.0, 20.0, 0.5, 0.0, 0.9, .exceed_clearance(1));
+
     foreach (grid.slots[e])
       if (grid.slots[e] != e)
         tb_error($sformatf("grid entry %0d baked on slot %0d", e, grid.slots[e]));

@@ -245,10 +245,15 @@ class chf_review_cache_test extends chf_protocol_test;
     ways                 = int'(env.config_word[16:13]);
     env.axi.read_latency = 24;
     grid                 = env.scene.bake_one(SHAPE_SPHERE, 2.5, 0.0, 0.0, 3, 3, 1);
-    placement            = env.scene.place(grid, 20.0, 20.0, 20.0, 0.5, 0.0, 0.9);
     atlas_low            = env.scene.slot_address(0);
     atlas_high           = env.scene.slot_address(32768);
     cursor               = 0;
+
+    // The sphere overfills the two-brick slab so that every entry is present,
+    // and the margin exceeds the clearance on purpose so that rays aimed at
+    // corner bricks outside the world box still select the instance
+    placement = env.scene.place(grid, 20.0, 20.0, 20.0, 0.5, 0.0, 0.9, .exceed_clearance(1));
+
     take_entries(40, entries);
     foreach (entries[i]) move_brick(entries[i], 512 * (i + 1));
     env.load_instances();
