@@ -64,7 +64,19 @@ class chf_epoch_test extends chf_test;
     chf_job first;
     chf_job second;
     chf_job late;
-    setup_scene(10);
+    env.standard_setup();
+    env.build_random_scene(10);
+
+    // Six overlapping copies of the sphere give steps with more than four
+    // selected candidates, which margins within the grid's clearance no
+    // longer give between the lattice's instances
+    for (int n = 0; n < 6; n++)
+      void'(env.scene.place(
+          env.scene.assets[0], 26.0 + 0.3 * n, 8.0 - 0.2 * n, 17.0 + 0.15 * n, 0.5, 0.25 * n, 0.9
+      ));
+    env.load_instances();
+    default_params(48);
+    env.commit_now();
     first = scene_job(96, 8, 8);
     env.submit(first);
     env.enable(1);
