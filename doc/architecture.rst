@@ -312,20 +312,39 @@ RING_HEAD.
 6 Epochs and tokens
 ===================
 
+The scalars and the invalidate list of the staging bank are registers in
+``chf_regs`` and reach ``chf_epoch`` as ``staging_i``. The instance records
+are kept in ``chf_regs`` on a ``chf_ram_sp`` of 16 rows of 512 bits, one row
+per record, which maps to ASAP7 macros. A word write over AXI4-Lite reads its
+row and writes it back merged two cycles later, which is before the next
+write can be accepted. An AXI4-Lite read of an instance word takes a free
+port cycle and answers ``RAM_READ_LATENCY`` cycles after it. The port serves
+the write half of a word update first, then an epoch copy read, then the
+read half of a word update, and then an AXI4-Lite read. The epoch copy runs
+only while STAGING_BUSY is set, when word writes are refused, so it is never
+held off, and an AXI4-Lite read waits at most for the 16 cycles of a copy.
+
 A COMMIT accepted by ``chf_regs`` pulses ``commit_i``. ``chf_epoch`` takes a
 free slot (or holds the commit pending), copies the scalars of
 ``staging_i`` into ``params_o`` of the slot, and pulses ``token_request_o``
-with the slot. ``chf_rayq`` then issues 16 tokens, index 0 to 15. A token
-writes record ``index`` of the staging bank into every box-lane and
-sampler-lane slot table at entry (slot, index) as it passes ``chf_box`` and
-``chf_xform``, which read the record from ``chf_epoch`` by index. Each unit
+with the slot. From that cycle on it reads the 16 instance records from the
+record port of ``chf_regs``, one per cycle, into a local copy, where record
+k is in place ``RAM_READ_LATENCY`` + 2 cycles after the take. ``chf_rayq``
+then issues 16 tokens, index 0 to 15. Token k reaches ``chf_box`` no earlier
+than k + 6 cycles after the take, so it always finds its record in the copy.
+A token writes record ``index`` into every box-lane and sampler-lane slot
+table at entry (slot, index) as it passes ``chf_box`` and ``chf_xform``,
+which read the record from the copy in ``chf_epoch`` by index. Each unit
 drives the index from a register and registers the record it gets back, so
-the select in ``chf_epoch`` is the only logic on that path. At
+the select in ``chf_epoch`` is the only logic on that path. The index comes
+without a valid bit and only one cycle ahead of its record, so the copy
+cannot be replaced by reads of the bank for each token. At
 ``chf_bcache`` it applies invalidate entry ``index`` and, for index 0, the
 indirection range of the slot's scalars, and then ``token_done_o`` reports it
 (``last`` for index 15). The last one clears STAGING_BUSY in ``chf_epoch``
 and releases the epoch's rays for issue in ``chf_rayq``. The staging bank
-cannot change while tokens are in flight, so reading it by index is safe.
+cannot change while tokens are in flight, so the invalidate list is read by
+index from ``staging_i``.
 
 The slot tables are ``chf_epoch_table`` instances placed beside the lanes
 that read them, one per lane, each a single-port RAM of

@@ -499,10 +499,11 @@ package chf_pkg;
     logic [15:0] ind_inval_lines;
   } scalars_t;
 
+  // The instance records stay in the bank of chf_regs and are read from
+  // its record port
   typedef struct packed {
-    scalars_t                     scalars;
-    inst_record_t [INSTANCES-1:0] inst;
-    inval_entry_t [INVALS-1:0]    inval;
+    scalars_t                  scalars;
+    inval_entry_t [INVALS-1:0] inval;
   } staging_t;
 
   // Per epoch slot, copied at commit

@@ -43,6 +43,9 @@ module chf_top
   logic          [             15:0]       ring_tail;
   addr_t                                   atlas_base;
   staging_t                                staging;
+  logic                                    record_read;
+  inst_t                                   record_index;
+  inst_record_t                            record;
   logic                                    commit;
   logic                                    abort_valid;
   logic          [             15:0]       abort_index;
@@ -161,6 +164,9 @@ module chf_top
       .ring_tail_o     (ring_tail),
       .atlas_base_o    (atlas_base),
       .staging_o       (staging),
+      .record_read_i   (record_read),
+      .record_index_i  (record_index),
+      .record_o        (record),
       .commit_o        (commit),
       .staging_busy_i  (staging_busy),
       .commit_pending_i(commit_pending),
@@ -187,6 +193,9 @@ module chf_top
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .staging_i           (staging),
+      .record_read_o       (record_read),
+      .record_index_o      (record_index),
+      .record_i            (record),
       .commit_i            (commit),
       .staging_busy_o      (staging_busy),
       .commit_pending_o    (commit_pending),

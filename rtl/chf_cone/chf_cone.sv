@@ -335,15 +335,20 @@ module chf_cone
 
   // Y = floor(D * D / (2 DP)), used only when D < 2 DP. A first step reads
   // a RAM entry that may never have been written, so only a record that
-  // uses y enters the quotient.
+  // uses y enters the quotient. Bit 1 of a square is always zero, and the
+  // quotient is told so, because synthesis finds that only after mapping
+  // the multiplier and would then strip the bit one delay stage at a time.
+  localparam logic [61:0] SQUARE_ZEROS = 62'h2;
   logic [30:0] y_quotient;
   logic        y_valid;
 
   chf_recip_quotient #(
-      .NUM_W  (62),
-      .DEN_W  (32),
-      .QUO_W  (31),
-      .LATENCY(QUOTIENT_LATENCY)
+      .NUM_W    (62),
+      .DEN_W    (32),
+      .QUO_W    (31),
+      .LATENCY  (QUOTIENT_LATENCY),
+      .NUM_ZEROS(SQUARE_ZEROS),
+      .DEN_ZEROS(32'h1)
   ) u_y_quotient (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -499,7 +504,8 @@ module chf_cone
       .DEN_W            (32),
       .QUO_W            (17),
       .LATENCY          (RECIP_LATENCY),
-      .NUMERATOR_LATENCY(QUOTIENT_LATENCY)
+      .NUMERATOR_LATENCY(QUOTIENT_LATENCY),
+      .NUM_ZEROS        (55'hFF)
   ) u_aperture_recip (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -548,8 +554,9 @@ module chf_cone
   );
 
   chf_recip_seed #(
-      .DEN_W  (32),
-      .LATENCY(SEED_LATENCY)
+      .DEN_W    (32),
+      .LATENCY  (SEED_LATENCY),
+      .LOW_ZEROS(1)
   ) u_next_seed (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

@@ -10,6 +10,9 @@ module chf_epoch
     input logic clk_i,
     input logic rst_ni,
     input staging_t staging_i,
+    output logic record_read_o,
+    output inst_t record_index_o,
+    input inst_record_t record_i,
     input logic commit_i,
     output logic staging_busy_o,
     output logic commit_pending_o,
@@ -283,6 +286,61 @@ module chf_epoch
   end
 
   // ==========================================================================
+  // Epoch copy
+  // ==========================================================================
+
+  // The instance records are read from the bank of chf_regs, one per cycle
+  // from the cycle after a commit takes its slot, into a local copy that
+  // the copy tokens select from. Record k lands RAM_READ_LATENCY + 2 cycles
+  // after the take, and token k reaches chf_box no earlier than six cycles
+  // after it, so every token finds its record. The copy has no reset
+  // because no token reads it before it is written.
+  logic         copy_active_q;
+  inst_t        copy_index_q;
+  logic         copy_valid;
+  inst_t        copy_index;
+  inst_record_t copy_q        [INSTANCES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_active_q <= 1'b0;
+      copy_index_q  <= '0;
+    end else if (take) begin
+      copy_active_q <= 1'b1;
+      copy_index_q  <= '0;
+    end else if (copy_active_q) begin
+      copy_active_q <= copy_index_q != inst_t'(INSTANCES - 1);
+      copy_index_q  <= copy_index_q + inst_t'(1);
+    end
+  end
+
+  assign record_read_o  = copy_active_q;
+  assign record_index_o = copy_index_q;
+
+  chf_delay #(
+      .T      (inst_t),
+      .LATENCY(RAM_READ_LATENCY)
+  ) u_copy_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(copy_active_q),
+      .data_i (copy_index_q),
+      .valid_o(copy_valid),
+      .data_o (copy_index)
+  );
+
+  // Word 12 holds no reserved bits in the bank, so they are not kept
+  always_ff @(posedge clk_i) begin
+    if (copy_valid) begin
+      copy_q[copy_index]             <= record_i;
+      copy_q[copy_index].reserved_12 <= '0;
+    end
+  end
+
+  logic unused_reserved;
+  assign unused_reserved = ^record_i.reserved_12;
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
 
@@ -304,8 +362,8 @@ module chf_epoch
   assign token_epoch_o        = token_epoch_q;
 
   // The staging bank cannot change while tokens are in flight
-  assign box_token_record_o   = staging_i.inst[box_token_index_i];
-  assign xform_token_record_o = staging_i.inst[xform_token_index_i];
+  assign box_token_record_o   = copy_q[box_token_index_i];
+  assign xform_token_record_o = copy_q[xform_token_index_i];
   assign cache_token_inval_o  = staging_i.inval[cache_token_index_i];
 
   // ==========================================================================
@@ -317,6 +375,16 @@ module chf_epoch
   a_commit_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_i && staging_busy_o))
   else $error("chf_epoch: COMMIT accepted while the staging bank is busy");
+
+  // A copy ends before the next can start, because the bank stays busy
+  // until the last token is done
+  a_copy_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !copy_active_q && !copy_valid)
+  else $error("chf_epoch: an epoch copy started while another was running");
+
+  a_copy_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_read_o |-> staging_busy_o)
+  else $error("chf_epoch: epoch copy read while the staging bank is not busy");
 
   a_busy_after_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |=> staging_busy_o)

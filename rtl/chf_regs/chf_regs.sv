@@ -19,6 +19,9 @@ module chf_regs
     output logic [15:0] ring_tail_o,
     output addr_t atlas_base_o,
     output staging_t staging_o,
+    input logic record_read_i,
+    input inst_t record_index_i,
+    output inst_record_t record_o,
     output logic commit_o,
     input logic staging_busy_i,
     input logic commit_pending_i,
@@ -203,17 +206,26 @@ module chf_regs
   // Read channel
   // ==========================================================================
 
-  logic           ar_held_q;
-  offset_t        read_offset_q;
-  logic           r_valid_q;
-  logic    [31:0] r_data_q;
-  logic    [ 1:0] r_resp_q;
-  logic           ar_ready;
-  logic    [31:0] read_data;
-  logic           read_mapped;
+  logic                           ar_held_q;
+  offset_t                        read_offset_q;
+  logic                           r_valid_q;
+  logic    [                31:0] r_data_q;
+  logic    [                 1:0] r_resp_q;
+  logic    [RAM_READ_LATENCY-1:0] bank_wait_q;
+  logic                           ar_ready;
+  logic    [                31:0] read_data;
+  logic    [                31:0] bank_word;
+  logic                           read_mapped;
+  logic                           read_instance;
+  logic                           bank_read;
+  logic                           read_done;
 
-  assign ar_ready = !ar_held_q && !r_valid_q;
+  // An instance word comes from the bank, which answers RAM_READ_LATENCY
+  // cycles after a free port cycle
+  assign ar_ready = !ar_held_q && !r_valid_q && bank_wait_q == '0;
   assign read_mapped = access (read_offset_q) != ACCESS_NONE;
+  assign read_instance = read_offset_q[11:10] == INSTANCE_WINDOW;
+  assign read_done = (ar_held_q && !read_instance) || bank_wait_q[RAM_READ_LATENCY-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,15 +234,17 @@ module chf_regs
       r_valid_q     <= 1'b0;
       r_data_q      <= '0;
       r_resp_q      <= AXI_OKAY;
+      bank_wait_q   <= '0;
     end else begin
       if (axil_req_i.ar_valid && ar_ready) begin
         ar_held_q     <= 1'b1;
         read_offset_q <= {axil_req_i.ar.addr[11:2], 2'b00};
       end
-      if (ar_held_q) begin
-        ar_held_q <= 1'b0;
+      bank_wait_q <= {bank_wait_q[RAM_READ_LATENCY-2:0], bank_read};
+      if (ar_held_q && (!read_instance || bank_read)) ar_held_q <= 1'b0;
+      if (read_done) begin
         r_valid_q <= 1'b1;
-        r_data_q  <= read_data;
+        r_data_q  <= read_instance ? bank_word : read_data;
         r_resp_q  <= read_mapped ? AXI_OKAY : AXI_SLVERR;
       end else if (r_valid_q && axil_req_i.r_ready) begin
         r_valid_q <= 1'b0;
@@ -381,9 +395,8 @@ module chf_regs
   // Staging bank
   // ==========================================================================
 
-  scalars_t                                           scalars_q;
-  inval_entry_t [   INVALS-1:0]                       inval_q;
-  logic         [INSTANCES-1:0][INST_WORDS-1:0][31:0] inst_words_q;
+  scalars_t                  scalars_q;
+  inval_entry_t [INVALS-1:0] inval_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,24 +427,113 @@ module chf_regs
     end
   end
 
-  // Word 12 keeps no reserved bits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inst_words_q <= '0;
-    end else if (write_accept && write_instance) begin
-      if (write_word == 4'(INST_WORD12)) begin
-        inst_words_q[write_entry][write_word] <= write_data_q & INST_WORD12_MASK;
-      end else begin
-        inst_words_q[write_entry][write_word] <= write_data_q;
-      end
-    end
-  end
-
   always_comb begin
     staging_o.scalars = scalars_q;
     staging_o.inval   = inval_q;
-    staging_o.inst    = inst_words_q;
   end
+
+  // ==========================================================================
+  // Instance bank
+  // ==========================================================================
+
+  // One row per instance record on a single-port RAM. The port serves, in
+  // this order, the write half of a word update, an epoch copy read, the
+  // read half of a word update and an AXI4-Lite read. A word write reads
+  // its row and writes it back merged RAM_READ_LATENCY cycles later, before
+  // the next write can be accepted. The copy runs only while the staging
+  // bank is busy, when word writes are refused, so the two never meet.
+  typedef logic [INST_WORDS-1:0][31:0] row_t;
+
+  logic [RAM_READ_LATENCY-1:0] update_q;
+  logic [                 3:0] update_entry_q;
+  logic [                 3:0] update_word_q;
+  logic [                31:0] update_data_q;
+  logic                        update_read;
+  logic                        update_write;
+  row_t                        merged_row;
+  row_t                        bank_row;
+  logic                        bank_enable;
+  logic                        bank_write;
+  logic [                 3:0] bank_address;
+  logic [    $bits(row_t)-1:0] bank_bits;
+
+  // Word 12 keeps no reserved bits
+  assign update_read  = write_accept && write_instance;
+  assign update_write = update_q[RAM_READ_LATENCY-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= '0;
+    end else begin
+      update_q <= {update_q[RAM_READ_LATENCY-2:0], update_read};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (update_read) begin
+      update_entry_q <= write_entry;
+      update_word_q <= write_word;
+      update_data_q  <= (write_word == 4'(INST_WORD12)) ? write_data_q & INST_WORD12_MASK :
+          write_data_q;
+    end
+  end
+
+  // The RAM has no reset, so a row reads as zero until its first word write
+  logic [       INSTANCES-1:0] row_written_q;
+  logic [RAM_READ_LATENCY-1:0] row_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_written_q <= '0;
+      row_known_q   <= '0;
+    end else begin
+      if (update_write) row_written_q[update_entry_q] <= 1'b1;
+      row_known_q <= {row_known_q[RAM_READ_LATENCY-2:0], row_written_q[bank_address]};
+    end
+  end
+
+  assign bank_row = row_known_q[RAM_READ_LATENCY-1] ? row_t'(bank_bits) : '0;
+
+  always_comb begin
+    merged_row                = bank_row;
+    merged_row[update_word_q] = update_data_q;
+  end
+
+  // Port arbitration
+  always_comb begin
+    bank_enable  = 1'b1;
+    bank_write   = 1'b0;
+    bank_address = '0;
+    bank_read    = 1'b0;
+    if (update_write) begin
+      bank_write   = 1'b1;
+      bank_address = update_entry_q;
+    end else if (record_read_i) begin
+      bank_address = record_index_i;
+    end else if (update_read) begin
+      bank_address = write_entry;
+    end else if (ar_held_q && read_instance) begin
+      bank_read    = 1'b1;
+      bank_address = read_offset_q[9:6];
+    end else begin
+      bank_enable = 1'b0;
+    end
+  end
+
+  chf_ram_sp #(
+      .DEPTH(INSTANCES),
+      .WIDTH($bits(row_t))
+  ) u_bank (
+      .clk_i  (clk_i),
+      .en_i   (bank_enable),
+      .we_i   (bank_write),
+      .addr_i (bank_address),
+      .wdata_i(merged_row),
+      .rdata_o(bank_bits)
+  );
+
+  assign bank_word = bank_row[read_offset_q[5:2]];
+  assign record_o  = inst_record_t'(bank_row);
 
   // ==========================================================================
   // Read data
@@ -454,9 +556,7 @@ module chf_regs
 
   always_comb begin
     read_data = '0;
-    if (read_offset_q[11:10] == INSTANCE_WINDOW) begin
-      read_data = inst_words_q[read_offset_q[9:6]][read_offset_q[5:2]];
-    end else if (read_offset_q[11:6] == INVAL_WINDOW) begin
+    if (read_offset_q[11:6] == INVAL_WINDOW) begin
       read_data[INVAL_VALID_BIT]  = inval_q[read_offset_q[5:2]].valid;
       read_data[ATLAS_SLOT_W-1:0] = inval_q[read_offset_q[5:2]].slot;
     end else if (stat_hit) begin
@@ -552,6 +652,20 @@ module chf_regs
   a_staging_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) staging_busy_i |=> $stable(staging_o))
   else $error("chf_regs: staging bank changed while busy");
+
+  a_bank_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staging_busy_i |-> !update_write)
+  else $error("chf_regs: instance bank written while busy");
+
+  // The copy is never refused, because word updates stop while it runs
+  a_copy_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_read_i |-> !update_write && !update_read)
+  else $error("chf_regs: an epoch copy read met a word update");
+
+  a_update_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(update_read && update_q != '0))
+  else $error("chf_regs: a word update started while another was in progress");
 
   // Sticky errors
   a_error_sticky :

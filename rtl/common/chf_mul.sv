@@ -22,7 +22,9 @@ module chf_mul #(
 
   // Up to 32x16 the two partial products are summed in one stage. Up to
   // 32x32 the four are gathered in two columns and the carry added last, and
-  // up to 32x48 the six are gathered in three columns, then two.
+  // up to 32x48 the six are gathered in three columns, then two. Every part
+  // and sum is as wide as its operands allow, so no register holds a bit
+  // that is zero by construction.
   localparam int unsigned SHAPE_NARROW = 0;
   localparam int unsigned SHAPE_WIDE = 1;
   localparam int unsigned SHAPE_LONG = 2;
@@ -30,20 +32,20 @@ module chf_mul #(
   localparam int unsigned STAGES = SHAPE + 2;
   localparam int unsigned PRODUCT_W = A_W + B_W;
 
+  // Operand slices above the low 16 bits
+  localparam int unsigned A_HIGH_W = A_W - 16;
+  localparam int unsigned B_HIGH_W = (SHAPE == SHAPE_WIDE) ? B_W - 16 : 16;
+  localparam int unsigned B_TOP_W = (SHAPE == SHAPE_LONG) ? B_W - 32 : 1;
+
   if (LATENCY != STAGES) begin : g_latency_check
     $error("chf_mul: latency is %0d, caller expects %0d", STAGES, LATENCY);
   end
 
-  if (A_W < 1 || A_W > 32 || B_W < 1 || B_W > 48) begin : g_width_check
+  if (A_W < 17 || A_W > 32 || B_W < 16 || B_W > 48) begin : g_width_check
     $error("chf_mul: operands of %0d and %0d bits", A_W, B_W);
   end
 
-  logic [31:0] a;
-  logic [47:0] b;
   logic [STAGES-1:0] valid_q;
-
-  assign a = 32'(a_i);
-  assign b = 48'(b_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,94 +57,109 @@ module chf_mul #(
 
   assign valid_o = valid_q[STAGES-1];
 
+  logic [        15:0] a_low;
+  logic [A_HIGH_W-1:0] a_high;
+
+  assign a_low  = a_i[15:0];
+  assign a_high = a_i[A_W-1:16];
+
   // ==========================================================================
   // 32x16
   // ==========================================================================
 
   if (SHAPE == SHAPE_NARROW) begin : g_narrow
-    logic [31:0] low_q;
-    logic [31:0] high_q;
-    logic [32:0] upper;
+    logic [      16+B_W-1:0] low_q;
+    logic [A_HIGH_W+B_W-1:0] high_q;
+    logic [A_HIGH_W+B_W-1:0] upper;
 
     always_ff @(posedge clk_i) begin
-      low_q  <= a[15:0] * b[15:0];
-      high_q <= a[31:16] * b[15:0];
+      low_q  <= a_low * b_i;
+      high_q <= a_high * b_i;
     end
 
-    assign upper = 33'(high_q) + 33'(low_q[31:16]);
+    // The product above 2^16 fits the width of the high part
+    assign upper = high_q + (A_HIGH_W + B_W)'(low_q[16+B_W-1:16]);
 
     always_ff @(posedge clk_i) begin
-      product_o <= PRODUCT_W'({upper, low_q[15:0]});
+      product_o <= {upper, low_q[15:0]};
     end
-
-    logic unused_bits;
-    assign unused_bits = ^b[47:16];
 
     // ==========================================================================
     // 32x32
     // ==========================================================================
 
   end else if (SHAPE == SHAPE_WIDE) begin : g_wide
-    logic [31:0] part_00_q;
-    logic [31:0] part_01_q;
-    logic [31:0] part_10_q;
-    logic [31:0] part_11_q;
+    logic [                 15:0] b_low;
+    logic [         B_HIGH_W-1:0] b_high;
+    logic [                 31:0] part_00_q;
+    logic [      16+B_HIGH_W-1:0] part_01_q;
+    logic [      A_HIGH_W+16-1:0] part_10_q;
+    logic [A_HIGH_W+B_HIGH_W-1:0] part_11_q;
+
+    assign b_low  = b_i[15:0];
+    assign b_high = b_i[B_W-1:16];
 
     always_ff @(posedge clk_i) begin
-      part_00_q <= a[15:0] * b[15:0];
-      part_01_q <= a[15:0] * b[31:16];
-      part_10_q <= a[31:16] * b[15:0];
-      part_11_q <= a[31:16] * b[31:16];
+      part_00_q <= a_low * b_low;
+      part_01_q <= a_low * b_high;
+      part_10_q <= a_high * b_low;
+      part_11_q <= a_high * b_high;
     end
 
-    // Columns at 2^16 and 2^32
-    logic [17:0] middle_q;
-    logic [32:0] upper_q;
-    logic [15:0] bottom_q;
+    // Columns at 2^16 and 2^32. The upper column holds the product above
+    // 2^32 less a carry, so it fits the width of the high parts.
+    logic [                 17:0] middle_q;
+    logic [A_HIGH_W+B_HIGH_W-1:0] upper_q;
+    logic [                 15:0] bottom_q;
 
     always_ff @(posedge clk_i) begin
       middle_q <= 18'(part_00_q[31:16]) + 18'(part_01_q[15:0]) + 18'(part_10_q[15:0]);
-      upper_q  <= 33'(part_11_q) + 33'(part_01_q[31:16]) + 33'(part_10_q[31:16]);
+      upper_q <= part_11_q + (A_HIGH_W + B_HIGH_W)'(part_01_q[16+B_HIGH_W-1:16]) +
+          (A_HIGH_W + B_HIGH_W)'(part_10_q[A_HIGH_W+16-1:16]);
       bottom_q <= part_00_q[15:0];
     end
 
-    logic [32:0] top;
+    logic [A_HIGH_W+B_HIGH_W-1:0] top;
 
-    assign top = upper_q + 33'(middle_q[17:16]);
+    assign top = upper_q + (A_HIGH_W + B_HIGH_W)'(middle_q[17:16]);
 
     always_ff @(posedge clk_i) begin
       product_o <= PRODUCT_W'({top, middle_q[15:0], bottom_q});
     end
-
-    logic unused_bits;
-    assign unused_bits = ^b[47:32];
 
     // ==========================================================================
     // 32x48
     // ==========================================================================
 
   end else begin : g_long
-    logic [31:0] part_00_q;
-    logic [31:0] part_01_q;
-    logic [31:0] part_10_q;
-    logic [31:0] part_11_q;
-    logic [31:0] part_02_q;
-    logic [31:0] part_12_q;
+    logic [                15:0] b_low;
+    logic [                15:0] b_high;
+    logic [         B_TOP_W-1:0] b_top;
+    logic [                31:0] part_00_q;
+    logic [                31:0] part_01_q;
+    logic [     A_HIGH_W+16-1:0] part_10_q;
+    logic [     A_HIGH_W+16-1:0] part_11_q;
+    logic [      16+B_TOP_W-1:0] part_02_q;
+    logic [A_HIGH_W+B_TOP_W-1:0] part_12_q;
+
+    assign b_low  = b_i[15:0];
+    assign b_high = b_i[31:16];
+    assign b_top  = b_i[B_W-1:32];
 
     always_ff @(posedge clk_i) begin
-      part_00_q <= a[15:0] * b[15:0];
-      part_01_q <= a[15:0] * b[31:16];
-      part_10_q <= a[31:16] * b[15:0];
-      part_11_q <= a[31:16] * b[31:16];
-      part_02_q <= a[15:0] * b[47:32];
-      part_12_q <= a[31:16] * b[47:32];
+      part_00_q <= a_low * b_low;
+      part_01_q <= a_low * b_high;
+      part_10_q <= a_high * b_low;
+      part_11_q <= a_high * b_high;
+      part_02_q <= a_low * b_top;
+      part_12_q <= a_high * b_top;
     end
 
     // Columns at 2^16, 2^32 and 2^48
-    logic [33:0] sum_16_q;
-    logic [32:0] sum_32_q;
-    logic [31:0] sum_48_q;
-    logic [15:0] bottom_q;
+    logic [                33:0] sum_16_q;
+    logic [                32:0] sum_32_q;
+    logic [A_HIGH_W+B_TOP_W-1:0] sum_48_q;
+    logic [                15:0] bottom_q;
 
     always_ff @(posedge clk_i) begin
       sum_16_q <= 34'(part_00_q[31:16]) + 34'(part_01_q) + 34'(part_10_q);
@@ -151,25 +168,28 @@ module chf_mul #(
       bottom_q <= part_00_q[15:0];
     end
 
-    // Columns at 2^32 and 2^48
-    logic [18:0] gather_low_q;
-    logic [32:0] gather_high_q;
-    logic [15:0] gather_16_q;
-    logic [15:0] gather_0_q;
+    // Columns at 2^32 and 2^48, the upper one as wide as the product above
+    // 2^48 less a carry
+    localparam int unsigned TOP_W = PRODUCT_W - 48;
+
+    logic [     18:0] gather_low_q;
+    logic [TOP_W-1:0] gather_high_q;
+    logic [     15:0] gather_16_q;
+    logic [     15:0] gather_0_q;
 
     always_ff @(posedge clk_i) begin
       gather_low_q  <= 19'(sum_16_q[33:16]) + 19'(sum_32_q[15:0]);
-      gather_high_q <= 33'(sum_32_q[32:16]) + 33'(sum_48_q);
+      gather_high_q <= TOP_W'(sum_32_q[32:16]) + TOP_W'(sum_48_q);
       gather_16_q   <= sum_16_q[15:0];
       gather_0_q    <= bottom_q;
     end
 
-    logic [32:0] top;
+    logic [TOP_W-1:0] top;
 
-    assign top = gather_high_q + 33'(gather_low_q[18:16]);
+    assign top = gather_high_q + TOP_W'(gather_low_q[18:16]);
 
     always_ff @(posedge clk_i) begin
-      product_o <= PRODUCT_W'({top, gather_low_q[15:0], gather_16_q, gather_0_q});
+      product_o <= {top, gather_low_q[15:0], gather_16_q, gather_0_q};
     end
   end
 

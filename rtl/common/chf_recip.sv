@@ -3,11 +3,13 @@
 // ============================================================================
 
 module chf_recip #(
-    parameter int unsigned NUM_W             = 62,
-    parameter int unsigned DEN_W             = 32,
-    parameter int unsigned QUO_W             = 31,
-    parameter int unsigned LATENCY           = 16,
-    parameter int unsigned NUMERATOR_LATENCY = 7
+    parameter int unsigned             NUM_W             = 62,
+    parameter int unsigned             DEN_W             = 32,
+    parameter int unsigned             QUO_W             = 31,
+    parameter int unsigned             LATENCY           = 16,
+    parameter int unsigned             NUMERATOR_LATENCY = 7,
+    parameter logic        [NUM_W-1:0] NUM_ZEROS         = '0,
+    parameter logic        [DEN_W-1:0] DEN_ZEROS         = '0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -27,7 +29,7 @@ module chf_recip #(
   // The numerator is sampled SEED_LATENCY cycles after its divisor, when the
   // reciprocal is ready, so a caller whose numerator is late loses nothing.
   // Callers pass the latencies they were built for and elaboration checks
-  // them.
+  // them. NUM_ZEROS and DEN_ZEROS mark operand bits that are always zero.
   localparam int unsigned SEED_LATENCY = 9;
   localparam int unsigned QUOTIENT_LATENCY = 7;
   localparam int unsigned STAGES = SEED_LATENCY + QUOTIENT_LATENCY;
@@ -48,12 +50,53 @@ module chf_recip #(
   // Reciprocal
   // ==========================================================================
 
+  // The divisor delay leaves out the bits marked zero
+  localparam int unsigned KEPT = DEN_W - $countones(DEN_ZEROS);
+
+  if (KEPT < 1) begin : g_zeros_check
+    $error("chf_recip: every divisor bit is marked zero");
+  end
+
+  function automatic logic [KEPT-1:0] pack_divisor(logic [DEN_W-1:0] value);
+    logic        [KEPT-1:0] packed_bits;
+    int unsigned            position;
+    packed_bits = '0;
+    position    = 0;
+    for (int unsigned bit_index = 0; bit_index < DEN_W; bit_index++) begin
+      if (!DEN_ZEROS[bit_index]) begin
+        packed_bits[position] = value[bit_index];
+        position++;
+      end
+    end
+    return packed_bits;
+  endfunction
+
+  function automatic logic [DEN_W-1:0] unpack_divisor(logic [KEPT-1:0] packed_bits);
+    logic        [DEN_W-1:0] value;
+    int unsigned             position;
+    value    = '0;
+    position = 0;
+    for (int unsigned bit_index = 0; bit_index < DEN_W; bit_index++) begin
+      if (!DEN_ZEROS[bit_index]) begin
+        value[bit_index] = packed_bits[position];
+        position++;
+      end
+    end
+    return value;
+  endfunction
+
   logic             seed_valid;
   logic [     34:0] recip;
   logic [      4:0] shift;
   logic             zero;
+  logic [DEN_W-1:0] divisor;
+  logic [ KEPT-1:0] divisor_entry;
+  logic [ KEPT-1:0] divisor_packed;
   logic [DEN_W-1:0] divisor_late;
   logic             divisor_valid;
+
+  assign divisor       = divisor_i & ~DEN_ZEROS;
+  assign divisor_entry = pack_divisor(divisor);
 
   chf_recip_seed #(
       .DEN_W  (DEN_W),
@@ -62,7 +105,7 @@ module chf_recip #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (valid_i),
-      .divisor_i(divisor_i),
+      .divisor_i(divisor),
       .valid_o  (seed_valid),
       .recip_o  (recip),
       .shift_o  (shift),
@@ -70,26 +113,30 @@ module chf_recip #(
   );
 
   chf_delay #(
-      .T      (logic [DEN_W-1:0]),
+      .T      (logic [KEPT-1:0]),
       .LATENCY(SEED_LATENCY)
   ) u_divisor_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid_i),
-      .data_i (divisor_i),
+      .data_i (divisor_entry),
       .valid_o(divisor_valid),
-      .data_o (divisor_late)
+      .data_o (divisor_packed)
   );
+
+  assign divisor_late = unpack_divisor(divisor_packed);
 
   // ==========================================================================
   // Quotient
   // ==========================================================================
 
   chf_recip_quotient #(
-      .NUM_W  (NUM_W),
-      .DEN_W  (DEN_W),
-      .QUO_W  (QUO_W),
-      .LATENCY(QUOTIENT_LATENCY)
+      .NUM_W    (NUM_W),
+      .DEN_W    (DEN_W),
+      .QUO_W    (QUO_W),
+      .LATENCY  (QUOTIENT_LATENCY),
+      .NUM_ZEROS(NUM_ZEROS),
+      .DEN_ZEROS(DEN_ZEROS)
   ) u_quotient (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -3,8 +3,9 @@
 // ============================================================================
 
 module chf_recip_seed #(
-    parameter int unsigned DEN_W   = 32,
-    parameter int unsigned LATENCY = 9
+    parameter int unsigned DEN_W = 32,
+    parameter int unsigned LATENCY = 9,
+    parameter int unsigned LOW_ZEROS = 0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -22,7 +23,8 @@ module chf_recip_seed #(
 
   // recip_o is y, 1.34, with 0 <= 1 - x * y < 2^-31.3 for the divisor
   // normalized to x in [1/2, 1). shift_o is the position of the divisor's
-  // leading one, and zero_o flags a zero divisor.
+  // leading one, and zero_o flags a zero divisor. The caller guarantees
+  // that the LOW_ZEROS lowest divisor bits are zero.
   //
   // Error bound: the seed table keeps |1 - x*y0| <= 2^-9, and the truncated
   // series y = y0*(1+e)*(1+e*e), with every rounding downwards, gives the
@@ -33,8 +35,8 @@ module chf_recip_seed #(
     $error("chf_recip_seed: latency is %0d, caller expects %0d", STAGES, LATENCY);
   end
 
-  if (DEN_W < 1 || DEN_W > 32) begin : g_width_check
-    $error("chf_recip_seed: unsupported divisor width %0d", DEN_W);
+  if (DEN_W < 1 || DEN_W > 32 || LOW_ZEROS >= DEN_W || LOW_ZEROS > 7) begin : g_width_check
+    $error("chf_recip_seed: unsupported divisor width %0d with %0d zeros", DEN_W, LOW_ZEROS);
   end
 
   // ==========================================================================
@@ -85,32 +87,42 @@ module chf_recip_seed #(
   // Normalize the divisor
   // ==========================================================================
 
-  logic [31:0] divisor;
-  logic [ 5:0] divisor_zeros;
-  logic [31:0] norm_q;
-  logic [ 4:0] shift_q;
-  logic        zero_q;
+  // The normalized divisor keeps the caller's low zeros, so they are left
+  // out of its registers rather than carried as constants.
+  localparam int unsigned NORM_W = 32 - LOW_ZEROS;
 
-  assign divisor       = 32'(divisor_i);
+  logic [      31:0] divisor;
+  logic [      31:0] divisor_norm;
+  logic [       5:0] divisor_zeros;
+  logic [NORM_W-1:0] norm_high_q;
+  logic [       4:0] shift_q;
+  logic              zero_q;
+
+  assign divisor       = 32'(divisor_i) & ~32'((64'd1 << LOW_ZEROS) - 64'd1);
   assign divisor_zeros = leading_zeros(divisor);
+  assign divisor_norm  = divisor << divisor_zeros;
 
   always_ff @(posedge clk_i) begin
-    norm_q  <= divisor << divisor_zeros;
-    shift_q <= 5'(6'd31 - divisor_zeros);
-    zero_q  <= divisor == '0;
+    norm_high_q <= NORM_W'(divisor_norm >> LOW_ZEROS);
+    shift_q     <= 5'(6'd31 - divisor_zeros);
+    zero_q      <= divisor == '0;
   end
+
 
   // ==========================================================================
   // Seed
   // ==========================================================================
 
-  logic [31:0] norm_seed_q;
-  logic [15:0] seed_q;
+  logic [NORM_W-1:0] norm_seed_high_q;
+  logic [      31:0] norm_seed_q;
+  logic [      15:0] seed_q;
 
   always_ff @(posedge clk_i) begin
-    norm_seed_q <= norm_q;
-    seed_q      <= SEED[norm_q[30:23]];
+    norm_seed_high_q <= norm_high_q;
+    seed_q           <= SEED[norm_high_q[30-LOW_ZEROS:23-LOW_ZEROS]];
   end
+
+  assign norm_seed_q = 32'(norm_seed_high_q) << LOW_ZEROS;
 
   // ==========================================================================
   // First error term
@@ -118,17 +130,20 @@ module chf_recip_seed #(
 
   // x * y0 = (m * 2^16 + m * seed) / 2^48, needed mod 2^41 only, because
   // 1 - x * y0 is below 2^-9 in magnitude.
-  logic [31:0] seed_low_q;
-  logic [31:0] seed_high_q;
-  logic [24:0] norm_error_q;
-  logic [15:0] seed_error_q;
+  logic [          31:0] seed_low_q;
+  logic [          31:0] seed_high_q;
+  logic [24-LOW_ZEROS:0] norm_error_high_q;
+  logic [          24:0] norm_error_q;
+  logic [          15:0] seed_error_q;
 
   always_ff @(posedge clk_i) begin
-    seed_low_q   <= norm_seed_q[15:0] * seed_q;
-    seed_high_q  <= norm_seed_q[31:16] * seed_q;
-    norm_error_q <= norm_seed_q[24:0];
-    seed_error_q <= seed_q;
+    seed_low_q        <= norm_seed_q[15:0] * seed_q;
+    seed_high_q       <= norm_seed_q[31:16] * seed_q;
+    norm_error_high_q <= norm_seed_q[24:LOW_ZEROS];
+    seed_error_q      <= seed_q;
   end
+
+  assign norm_error_q = 25'(norm_error_high_q) << LOW_ZEROS;
 
   // Bits 40:14 of the product. Its complement is floor((2^48 - P - 1) / 2^14),
   // the error rounded down, and the complement on the sign is the magnitude
@@ -284,6 +299,13 @@ module chf_recip_seed #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  if (LOW_ZEROS > 0) begin : g_zeros_held
+    a_zeros_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_i |-> divisor_i[LOW_ZEROS-1:0] == '0)
+    else $error("chf_recip_seed: a divisor bit marked zero is set");
+  end
+
   a_divisor_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) divisor_valid == valid_o)
   else $error("chf_recip_seed: divisor side-band out of step");

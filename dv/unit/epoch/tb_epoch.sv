@@ -22,6 +22,9 @@ module tb_epoch;
   logic                           clk;
   logic                           rst_n;
   staging_t                       staging;
+  logic                           record_read;
+  inst_t                          record_index;
+  inst_record_t                   record;
   logic                           commit;
   logic                           staging_busy;
   logic                           commit_pending;
@@ -67,6 +70,9 @@ module tb_epoch;
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .staging_i           (staging),
+      .record_read_o       (record_read),
+      .record_index_o      (record_index),
+      .record_i            (record),
       .commit_i            (commit),
       .staging_busy_o      (staging_busy),
       .commit_pending_o    (commit_pending),
@@ -173,6 +179,19 @@ module tb_epoch;
         int'(job_ref && job_ref_epoch == epoch_t'(slot));
   endfunction
 
+  // Instance bank of the register file and the epoch copy made from it
+  typedef struct {
+    bit           valid;
+    int           index;
+    inst_record_t record;
+  } landing_t;
+
+  inst_record_t bank           [       INSTANCES];
+  inst_record_t copy_model     [       INSTANCES];
+  bit           copy_known     [       INSTANCES];
+  landing_t     landing        [RAM_READ_LATENCY];
+  int           copy_step = -1;
+
   // Each edge checks the cycle that it ends, then applies that cycle's inputs
   always @(posedge clk) begin
     if (rst_n) begin
@@ -278,9 +297,32 @@ module tb_epoch;
           end
         end
       end
-      if (box_record !== staging.inst[box_index]) fail("box token record differs");
-      if (xform_record !== staging.inst[xform_index]) fail("transform token record differs");
+      if (copy_known[box_index] && box_record !== copy_model[box_index]) begin
+        fail($sformatf("box token record %0d differs", box_index));
+      end
+      if (copy_known[xform_index] && xform_record !== copy_model[xform_index]) begin
+        fail($sformatf("transform token record %0d differs", xform_index));
+      end
       if (cache_inval !== staging.inval[cache_index]) fail("invalidate entry differs");
+
+      // The copy reads record k in the k-th cycle from the token request, so
+      // record k is in place RAM_READ_LATENCY + 1 cycles later
+      if (token_request) copy_step = 0;
+      if (copy_step >= 0) begin
+        if (!record_read || int'(record_index) != copy_step) begin
+          fail($sformatf("epoch copy read of record %0d missing", copy_step));
+        end
+        copy_step = (copy_step == INSTANCES - 1) ? -1 : copy_step + 1;
+      end else if (record_read) begin
+        fail("epoch copy read outside a copy");
+      end
+      if (landing[RAM_READ_LATENCY-1].valid) begin
+        copy_model[landing[RAM_READ_LATENCY-1].index] = landing[RAM_READ_LATENCY-1].record;
+        copy_model[landing[RAM_READ_LATENCY-1].index].reserved_12 = '0;
+        copy_known[landing[RAM_READ_LATENCY-1].index] = 1'b1;
+      end
+      for (int stage = RAM_READ_LATENCY - 1; stage > 0; stage--) landing[stage] = landing[stage-1];
+      landing[0] = '{valid: record_read, index: int'(record_index), record: bank[record_index]};
 
       // A pending commit takes a freed slot promptly
       if (commit_outstanding && any_slot_free()) begin
@@ -367,9 +409,31 @@ module tb_epoch;
     return staging_t'(bits[$bits(staging_t)-1:0]);
   endfunction
 
+  function automatic inst_record_t random_record();
+    logic [$bits(inst_record_t)-1:0] bits;
+    for (int i = 0; i < $bits(inst_record_t); i += 32) bits[i+:32] = $urandom;
+    return inst_record_t'(bits);
+  endfunction
+
+  inst_record_t bank_next[INSTANCES];
+
   always @(posedge clk) begin
-    if (staging_write) staging <= staging_next;
+    if (staging_write) begin
+      staging <= staging_next;
+      bank    <= bank_next;
+    end
   end
+
+  // Record port with the bank's read latency
+  inst_record_t record_pipe[RAM_READ_LATENCY];
+
+  always @(posedge clk) begin
+    record_pipe[0] <= record_read ? bank[record_index] : random_record();
+    for (int stage = 1; stage < RAM_READ_LATENCY; stage++)
+    record_pipe[stage] <= record_pipe[stage-1];
+  end
+
+  assign record = record_pipe[RAM_READ_LATENCY-1];
 
   // A new job names the current epoch, the next one, or an older one
   function automatic int pick_seq();
@@ -491,6 +555,7 @@ module tb_epoch;
     end else if (!staging_busy && !commit_outstanding && $urandom_range(0, 3) == 0) begin
       staging_write = 1'b1;
       staging_next  = random_staging();
+      foreach (bank_next[n]) bank_next[n] = random_record();
     end
   endtask
 
@@ -679,7 +744,10 @@ module tb_epoch;
     ring_tail       = '0;
     staging_write   = 1'b0;
     staging         = random_staging();
-    rst_n           = 1'b0;
+    foreach (bank[n]) bank[n] = random_record();
+    foreach (copy_known[n]) copy_known[n] = 1'b0;
+    foreach (landing[stage]) landing[stage].valid = 1'b0;
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 

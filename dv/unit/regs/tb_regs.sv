@@ -78,30 +78,33 @@ module tb_regs;
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic                                 clk;
-  logic                                 rst_n;
-  axil_req_t                            axil_req;
-  axil_resp_t                           axil_resp;
-  logic                                 enable;
-  addr_t                                ring_base;
-  logic       [              4:0]       ring_log2;
-  logic       [             15:0]       ring_tail;
-  addr_t                                atlas_base;
-  staging_t                             staging;
-  logic                                 commit;
-  logic                                 staging_busy;
-  logic                                 commit_pending;
-  seq_t                                 current_seq;
-  logic                                 retire_valid;
-  seq_t                                 retire_seq;
-  logic                                 abort_valid;
-  logic       [             15:0]       abort_index;
-  logic                                 job_done;
-  logic                                 idle;
-  err_vec_t                             error;
-  logic       [STAT_COUNTERS-1:0][31:0] stats;
-  logic                                 stat_clear;
-  logic                                 irq;
+  logic                                   clk;
+  logic                                   rst_n;
+  axil_req_t                              axil_req;
+  axil_resp_t                             axil_resp;
+  logic                                   enable;
+  addr_t                                  ring_base;
+  logic         [              4:0]       ring_log2;
+  logic         [             15:0]       ring_tail;
+  addr_t                                  atlas_base;
+  staging_t                               staging;
+  logic                                   record_read;
+  inst_t                                  record_index;
+  inst_record_t                           record;
+  logic                                   commit;
+  logic                                   staging_busy;
+  logic                                   commit_pending;
+  seq_t                                   current_seq;
+  logic                                   retire_valid;
+  seq_t                                   retire_seq;
+  logic                                   abort_valid;
+  logic         [             15:0]       abort_index;
+  logic                                   job_done;
+  logic                                   idle;
+  err_vec_t                               error;
+  logic         [STAT_COUNTERS-1:0][31:0] stats;
+  logic                                   stat_clear;
+  logic                                   irq;
 
   initial begin
     clk = 1'b0;
@@ -121,6 +124,9 @@ module tb_regs;
       .ring_tail_o     (ring_tail),
       .atlas_base_o    (atlas_base),
       .staging_o       (staging),
+      .record_read_i   (record_read),
+      .record_index_i  (record_index),
+      .record_o        (record),
       .commit_o        (commit),
       .staging_busy_i  (staging_busy),
       .commit_pending_i(commit_pending),
@@ -418,6 +424,17 @@ module tb_regs;
     return stored['h400+64*n+4*w];
   endfunction
 
+  // One record from the record port, RAM_READ_LATENCY cycles after its read
+  task automatic read_record(input int n, output inst_record_t r);
+    @(negedge clk);
+    record_read  = 1'b1;
+    record_index = inst_t'(n);
+    @(negedge clk);
+    record_read = 1'b0;
+    repeat (RAM_READ_LATENCY - 1) @(negedge clk);
+    r = record;
+  endtask
+
   task automatic check_outputs();
     // Ring and control outputs
     if (enable !== stored['h008][0]) fail("enable_o differs from CONTROL.ENABLE");
@@ -447,10 +464,11 @@ module tb_regs;
       end
     end
 
-    // Instance records, word layout of section 4.6
+    // Instance records, word layout of section 4.6, after any word update
+    repeat (RAM_READ_LATENCY + 1) @(negedge clk);
     for (int n = 0; n < 16; n++) begin
       inst_record_t r;
-      r = staging.inst[n];
+      read_record(n, r);
       if (r.box_min_x !== inst_word(
               n, 0
           ) || r.box_min_y !== inst_word(
@@ -597,6 +615,8 @@ module tb_regs;
 
     errors         = 0;
     axil_req       = '0;
+    record_read    = 1'b0;
+    record_index   = '0;
     release_busy   = 1'b0;
     commit_pending = 1'b0;
     current_seq    = '0;
