@@ -291,9 +291,9 @@ module chf_epoch
 
   // The instance records are read from the bank of chf_regs, one per cycle
   // from the cycle after a commit takes its slot, into a local copy that
-  // the copy tokens select from. Record k lands RAM_READ_LATENCY + 2 cycles
-  // after the take, and token k reaches chf_box no earlier than six cycles
-  // after it, so every token finds its record. The copy has no reset
+  // the copy tokens select from. Record k lands k + RAM_READ_LATENCY + 2
+  // cycles after the take, and token k reaches chf_box no earlier than k + 6
+  // cycles after it, so every token finds its record. The copy has no reset
   // because no token reads it before it is written.
   logic         copy_active_q;
   inst_t        copy_index_q;

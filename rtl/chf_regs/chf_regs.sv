@@ -448,6 +448,7 @@ module chf_regs
   logic [                 3:0] update_entry_q;
   logic [                 3:0] update_word_q;
   logic [                31:0] update_data_q;
+  logic [                31:0] update_data;
   logic                        update_read;
   logic                        update_write;
   row_t                        merged_row;
@@ -457,9 +458,12 @@ module chf_regs
   logic [                 3:0] bank_address;
   logic [    $bits(row_t)-1:0] bank_bits;
 
-  // Word 12 keeps no reserved bits
-  assign update_read  = write_accept && write_instance;
+  assign update_read = write_accept && write_instance;
   assign update_write = update_q[RAM_READ_LATENCY-1];
+
+  // Word 12 keeps no reserved bits
+  assign update_data = (write_word == 4'(INST_WORD12)) ? write_data_q & INST_WORD12_MASK :
+      write_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -472,9 +476,8 @@ module chf_regs
   always_ff @(posedge clk_i) begin
     if (update_read) begin
       update_entry_q <= write_entry;
-      update_word_q <= write_word;
-      update_data_q  <= (write_word == 4'(INST_WORD12)) ? write_data_q & INST_WORD12_MASK :
-          write_data_q;
+      update_word_q  <= write_word;
+      update_data_q  <= update_data;
     end
   end
 

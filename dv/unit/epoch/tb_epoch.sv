@@ -424,11 +424,12 @@ module tb_epoch;
     end
   end
 
-  // Record port with the bank's read latency
+  // Record port with the bank's read latency. It draws no random numbers,
+  // so the traffic of a seed stays as it was before the bank moved.
   inst_record_t record_pipe[RAM_READ_LATENCY];
 
   always @(posedge clk) begin
-    record_pipe[0] <= record_read ? bank[record_index] : random_record();
+    record_pipe[0] <= record_read ? bank[record_index] : '1;
     for (int stage = 1; stage < RAM_READ_LATENCY; stage++)
     record_pipe[stage] <= record_pipe[stage-1];
   end

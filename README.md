@@ -129,11 +129,16 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - `make synth` on the full-size design has not finished at the default
   memory limit. With the hierarchy kept and the limit raised, an earlier
   tree took 90 minutes (843,743 cells, 173,413 µm², 106 macros, worst setup
-  slack +350 ps) against an aim of well under an hour. The time goes to an
-  optimisation pass that, in a flat run, removes a constant bit of the
-  cone's d·d delay line one stage per pass, and to ABC on the waiter masks,
-  the pass FIFO and the register file's staging bank, which is 8,192 flops
-  read through a 256-way select.
+  slack +350 ps) against an aim of well under an hour. The time went to an
+  optimisation pass that, in a flat run, removed a constant bit of the
+  cone's d·d side-band one stage per pass, and to ABC on the waiter masks,
+  the pass FIFO and the register file's staging bank, which was 8,192 flops
+  read through a 256-way select. The divider and multiplier registers now
+  carry no bit that is zero by construction, and the instance records sit
+  on a RAM in chf_regs, but chf_epoch still keeps a flop copy of them (16
+  records of 505 bits) because the copy tokens take their record one cycle
+  after the index, without a valid bit. `make synth` has not been rerun
+  since.
 - The per-unit timing figures above were taken on each unit's tree before
   the final merge, and chf_fold was not rerun.
 - `make pnr` has not been run. The netlist reset check in Icarus has not
