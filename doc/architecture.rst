@@ -328,8 +328,10 @@ A COMMIT accepted by ``chf_regs`` pulses ``commit_i``. ``chf_epoch`` takes a
 free slot (or holds the commit pending), copies the scalars of
 ``staging_i`` into ``params_o`` of the slot, and pulses ``token_request_o``
 with the slot. From that cycle on it reads the 16 instance records from the
-record port of ``chf_regs``, one per cycle, into a local copy, where record
-k is in place k + ``RAM_READ_LATENCY`` + 2 cycles after the take. ``chf_rayq``
+record port of ``chf_regs``, one per cycle, into a local copy of the box-lane
+and sampler-lane views (two flop arrays of 16 entries, each within the flow's
+4,096-bit limit on inferred memories), where record k is in place
+k + ``RAM_READ_LATENCY`` + 2 cycles after the take. ``chf_rayq``
 then issues 16 tokens, index 0 to 15. Token k reaches ``chf_box`` no earlier
 than k + 6 cycles after the take, so it always finds its record in the copy.
 A token writes record ``index`` into every box-lane and sampler-lane slot

@@ -294,12 +294,51 @@ module chf_epoch
   // the copy tokens select from. Record k lands k + RAM_READ_LATENCY + 2
   // cycles after the take, and token k reaches chf_box no earlier than k + 6
   // cycles after it, so every token finds its record. The copy has no reset
-  // because no token reads it before it is written.
-  logic         copy_active_q;
-  inst_t        copy_index_q;
-  logic         copy_valid;
-  inst_t        copy_index;
-  inst_record_t copy_q        [INSTANCES];
+  // because no token reads it before it is written. Each consumer's view is
+  // kept on its own, which also keeps each inferred array within the flow's
+  // limit of 4,096 bits.
+  logic        copy_active_q;
+  inst_t       copy_index_q;
+  logic        copy_valid;
+  inst_t       copy_index;
+  box_view_t   box_copy_q    [INSTANCES];
+  xform_view_t xform_copy_q  [INSTANCES];
+
+  function automatic inst_record_t box_record(box_view_t view);
+    inst_record_t record;
+    record            = '0;
+    record.box_min_x  = view.box_min_x;
+    record.box_min_y  = view.box_min_y;
+    record.box_min_z  = view.box_min_z;
+    record.box_max_x  = view.box_max_x;
+    record.box_max_y  = view.box_max_y;
+    record.box_max_z  = view.box_max_z;
+    record.margin     = view.margin;
+    record.ind_offset = view.ind_offset;
+    record.dist_scale = view.dist_scale;
+    return record;
+  endfunction
+
+  function automatic inst_record_t xform_record(xform_view_t view);
+    inst_record_t record;
+    record             = '0;
+    record.m00         = view.m00;
+    record.m01         = view.m01;
+    record.m02         = view.m02;
+    record.m10         = view.m10;
+    record.m11         = view.m11;
+    record.m12         = view.m12;
+    record.m20         = view.m20;
+    record.m21         = view.m21;
+    record.m22         = view.m22;
+    record.translate_x = view.translate_x;
+    record.translate_y = view.translate_y;
+    record.translate_z = view.translate_z;
+    record.grid_log2_x = view.grid_log2_x;
+    record.grid_log2_y = view.grid_log2_y;
+    record.grid_log2_z = view.grid_log2_z;
+    return record;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,11 +368,10 @@ module chf_epoch
       .data_o (copy_index)
   );
 
-  // Word 12 holds no reserved bits in the bank, so they are not kept
   always_ff @(posedge clk_i) begin
     if (copy_valid) begin
-      copy_q[copy_index]             <= record_i;
-      copy_q[copy_index].reserved_12 <= '0;
+      box_copy_q[copy_index]   <= box_view(record_i);
+      xform_copy_q[copy_index] <= xform_view(record_i);
     end
   end
 
@@ -362,8 +400,8 @@ module chf_epoch
   assign token_epoch_o        = token_epoch_q;
 
   // The staging bank cannot change while tokens are in flight
-  assign box_token_record_o   = copy_q[box_token_index_i];
-  assign xform_token_record_o = copy_q[xform_token_index_i];
+  assign box_token_record_o   = box_record(box_copy_q[box_token_index_i]);
+  assign xform_token_record_o = xform_record(xform_copy_q[xform_token_index_i]);
   assign cache_token_inval_o  = staging_i.inval[cache_token_index_i];
 
   // ==========================================================================

@@ -297,10 +297,14 @@ module tb_epoch;
           end
         end
       end
-      if (copy_known[box_index] && box_record !== copy_model[box_index]) begin
+      if (copy_known[box_index] && box_view(box_record) !== box_view(copy_model[box_index])) begin
         fail($sformatf("box token record %0d differs", box_index));
       end
-      if (copy_known[xform_index] && xform_record !== copy_model[xform_index]) begin
+      if (copy_known[xform_index] && xform_view(
+              xform_record
+          ) !== xform_view(
+              copy_model[xform_index]
+          )) begin
         fail($sformatf("transform token record %0d differs", xform_index));
       end
       if (cache_inval !== staging.inval[cache_index]) fail("invalidate entry differs");
@@ -318,7 +322,6 @@ module tb_epoch;
       end
       if (landing[RAM_READ_LATENCY-1].valid) begin
         copy_model[landing[RAM_READ_LATENCY-1].index] = landing[RAM_READ_LATENCY-1].record;
-        copy_model[landing[RAM_READ_LATENCY-1].index].reserved_12 = '0;
         copy_known[landing[RAM_READ_LATENCY-1].index] = 1'b1;
       end
       for (int stage = RAM_READ_LATENCY - 1; stage > 0; stage--) landing[stage] = landing[stage-1];
