@@ -93,7 +93,7 @@ that produced it.
 | Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.989 under the overlap load (`overlap_commit`) | `make perf` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.56% of 4,096 rays (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off); 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
-| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +296 ps (chf_bcache) to +1,452 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +296, chf_rayq +862, chf_epoch +1,064, chf_mem +1,075, chf_result +1,174; chf_fold not rerun | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
+| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +296 ps (chf_bcache) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +296, chf_rayq +862, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713 | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
 Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
 about twelve minutes on eight cores from a clean clone. The Murphi models pass
 `make model` in about four minutes.
@@ -140,7 +140,7 @@ Each line is a missed target, a check not yet run, or a known weakness.
   after the index, without a valid bit. `make synth` has not been rerun
   since.
 - The per-unit timing figures above were taken on each unit's tree before
-  the final merge, and chf_fold was not rerun.
+  the final merge.
 - `make pnr` has not been run. The netlist reset check in Icarus has not
   been run.
 - Coverage, formal (SymbiYosys) and mutant targets are not yet part of the
