@@ -94,7 +94,7 @@ that produced it.
 | Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.993 under the overlap load (`overlap_commit`) | `make perf` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.56% of 4,096 rays (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off); 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
-| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +296 ps (chf_bcache) to +1,452 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +296, chf_rayq +770, chf_epoch +1,064, chf_mem +1,075, chf_result +1,174; chf_fold not rerun | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
+| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +296 ps (chf_bcache) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +296, chf_rayq +862, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713 | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
 Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
 about twelve minutes on eight cores from a clean clone. The Murphi models pass
 `make model` in about four minutes.
@@ -130,15 +130,18 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - `make synth` on the full-size design has not finished at the default
   memory limit. With the hierarchy kept and the limit raised, an earlier
   tree took 90 minutes (843,743 cells, 173,413 µm², 106 macros, worst setup
-  slack +350 ps) against an aim of well under an hour. The time goes to an
-  optimisation pass that, in a flat run, removes a constant bit of the
-  cone's d·d delay line one stage per pass, and to ABC on the waiter masks,
-  the pass FIFO and the register file's staging bank, which is 8,192 flops
-  read through a 256-way select.
+  slack +350 ps) against an aim of well under an hour. The time went to an
+  optimisation pass that, in a flat run, removed a constant bit of the
+  cone's d·d side-band one stage per pass, and to ABC on the waiter masks,
+  the pass FIFO and the register file's staging bank, which was 8,192 flops
+  read through a 256-way select. The divider and multiplier registers now
+  carry no bit that is zero by construction, and the instance records sit
+  on a RAM in chf_regs, but chf_epoch still keeps a flop copy of them (16
+  records of 505 bits) because the copy tokens take their record one cycle
+  after the index, without a valid bit. `make synth` has not been rerun
+  since.
 - The per-unit timing figures above were taken on each unit's tree before
-  the final merge, and chf_fold was not rerun. The chf_rayq figure was
-  taken after its per-slot storage moved onto RAMs (46,063 cells, 16
-  macros, against 67,304 before).
+  the final merge.
 - `make pnr` has not been run. The netlist reset check in Icarus has not
   been run.
 - The mutant target is not yet part of the build. `make coverage` has not
