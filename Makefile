@@ -85,12 +85,17 @@ SYN_HOME  := $(CURDIR)/build/syn
 SYN_CORES := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 UNIT      ?=
 
+# Layout units, smallest first
+PNR_UNITS := chf_result chf_fold chf_trilin chf_cone chf_xform chf_epoch \
+             chf_regs chf_mem chf_box chf_rayq chf_bcache
+
 ORFS       = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES)
 SYN_TIMING = RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing run
 PNR_CHECK  = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff run
+NETLIST    = $(SYN_HOME)/results/asap7/chf_top_layout/base/1_2_yosys.v
 
-.PHONY: synth synth-unit pnr flow-check
+.PHONY: synth synth-unit pnr netlist netlist-check flow-check
 
 flow-check:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "syn: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
@@ -104,6 +109,33 @@ synth-unit: flow-check
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=$(UNIT) CHF_BUILD=$(BUILD) synth
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=$(UNIT) CHF_BUILD=$(BUILD) $(SYN_TIMING)
 
+# The layout build is over the flow's 40,000 cells for one block, so every
+# unit is laid out on its own. UNIT=<unit> lays out one unit.
+ifeq ($(UNIT),)
 pnr: flow-check
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk finish
-	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk $(PNR_CHECK)
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	python3 scripts/pnr_report.py $(SYN_HOME) $(PNR_UNITS) --out $(SYN_HOME)/pnr_units.txt || exit 1; \
+	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
+else
+pnr: flow-check
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk UNIT=$(UNIT) finish
+	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk UNIT=$(UNIT) $(PNR_CHECK)
+	python3 scripts/pnr_report.py $(SYN_HOME) $(UNIT)
+endif
+
+# Whole layout build with the unit hierarchy kept, timed per unit
+NETLIST_FLOW = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=chf_top \
+               CHF_BUILD=layout CHF_UNITS="$(PNR_UNITS)"
+NETLIST_TEST ?= single_job
+
+netlist: flow-check
+	$(NETLIST_FLOW) synth
+	$(NETLIST_FLOW) $(SYN_TIMING)
+
+netlist-check: flow-check
+	$(NETLIST_FLOW) synth
+	syn/netlist_reset.sh $(NETLIST) $(CURDIR)/build/netlist/reset
+	JOBS=$(shell j=$(JOBS); echo $$((j < 2 ? j : 2))) syn/netlist_test.sh $(NETLIST) $(CURDIR)/build/netlist/test $(NETLIST_TEST) $(SEED)

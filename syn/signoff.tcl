@@ -7,20 +7,65 @@ load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
-set report $::env(REPORTS_DIR)/signoff.rpt
-set out [open $report w]
-set failures 0
+set report  $::env(REPORTS_DIR)/signoff.rpt
+set summary $::env(REPORTS_DIR)/signoff.txt
+set block   [ord::get_db_block]
+set errors  {}
+
+# OpenSTA returns about 1e30 for a figure it could not compute
+proc figure { name value } {
+  if { ![string is double -strict $value] || abs($value) > 1e20 } {
+    lappend ::errors "$name has no value ($value)"
+    return 0.0
+  }
+  return $value
+}
+
+set out [open $summary w]
+puts $out [format "%-22s %s" design $::env(DESIGN_NAME)]
+
+# ============================================================================
+# Size
+# ============================================================================
+
+# Fill, tap and end cells are left out so that the count matches synthesis
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if { [string match "CORE_SPACER" $type] || [string match "CORE_WELLTAP" $type] ||
+    [string match "ENDCAP*" $type] } {
+    continue
+  }
+  incr cells
+  if { [$master isBlock] } {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+if { $cells == 0 } {
+  lappend errors "the layout holds no cells"
+}
+puts $out [format "%-22s %d" cells $cells]
+puts $out [format "%-22s %.1f" area_um2 $area]
+puts $out [format "%-22s %d" macros $macros]
 
 # ============================================================================
 # Slack per corner
 # ============================================================================
 
+if { [llength $::env(CORNERS)] < 2 } {
+  lappend errors "only the corners $::env(CORNERS) are defined"
+}
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
-    set slack [sta::worst_slack $min_max -corner $corner]
-    puts $out [format "%-4s %-6s worst slack %10.1f ps" $corner $check $slack]
+    set slack [figure "$corner $check slack" [sta::worst_slack $min_max -corner $corner]]
+    puts $out [format "%-22s %.1f" "${check}_ps_$corner" $slack]
     if { $slack < 0 } {
-      incr failures
+      lappend errors "$check slack $slack ps at $corner"
     }
   }
 }
@@ -31,7 +76,7 @@ foreach corner $::env(CORNERS) {
 
 # Signal nets with two or more pins must carry a wire
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if { [$net getSigType] != "SIGNAL" } {
     continue
   }
@@ -42,14 +87,16 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
-puts $out [format "unrouted nets %d" $unrouted]
+puts $out [format "%-22s %d" unrouted_nets $unrouted]
 if { $unrouted > 0 } {
-  incr failures
+  lappend errors "$unrouted nets are not routed"
 }
 
-set violations 0
+# The router writes its report also when it is clean, so a missing file
+# means that detailed routing did not finish.
 set drc $::env(REPORTS_DIR)/5_route_drc.rpt
 if { [file exists $drc] } {
+  set violations 0
   set file [open $drc r]
   foreach line [split [read $file] "\n"] {
     if { [string match "violation type:*" [string trim $line]] } {
@@ -57,17 +104,34 @@ if { [file exists $drc] } {
     }
   }
   close $file
-}
-puts $out [format "router drc violations %d" $violations]
-if { $violations > 0 } {
-  incr failures
+  puts $out [format "%-22s %d" drc_violations $violations]
+  if { $violations > 0 } {
+    lappend errors "$violations router DRC violations"
+  }
+} else {
+  lappend errors "$drc is missing"
 }
 
+foreach error $errors {
+  puts $out "error $error"
+}
 close $out
-report_checks -path_delay min_max -group_path_count 5 -format full >> $report
 
-puts "signoff: $report"
-if { $failures > 0 } {
-  puts "Error: $failures layout check(s) failed"
+# ============================================================================
+# Full paths
+# ============================================================================
+
+set rpt [open $report w]
+close $rpt
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 5 -format full >> $report
+  report_checks -path_delay min -corner $corner -group_path_count 5 -format full >> $report
+}
+
+puts "signoff: $summary $report"
+foreach error $errors {
+  puts "Error: $error"
+}
+if { [llength $errors] > 0 } {
   exit 1
 }

@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : layout sign-off table of every unit
+# ============================================================================
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+VARIANT = "pnr"
+CORNERS = ("WC", "BC")
+
+INTEGERS = ("cells", "macros", "unrouted_nets", "drc_violations")
+FIGURES = ("area_um2",) + tuple(
+    f"{check}_ps_{corner}" for corner in CORNERS for check in ("setup", "hold")
+)
+
+# Flow steps that every routed layout has a log of
+STEPS = (
+    "1_2_yosys",
+    "2_1_floorplan",
+    "3_3_place_gp",
+    "3_5_place_dp",
+    "4_1_cts",
+    "5_1_grt",
+    "5_2_route",
+    "6_report",
+    "signoff",
+)
+
+ELAPSED = re.compile(
+    r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
+    r"Peak memory: (\d+)KB\.$"
+)
+
+
+def parse_summary(path, errors):
+    values = {}
+    for line in path.read_text().splitlines():
+        if not line.strip():
+            continue
+        key, _, value = line.partition(" ")
+        value = value.strip()
+        if key == "error":
+            errors.append(f"{path}: {value}")
+        elif key == "design":
+            values[key] = value
+        elif key in INTEGERS:
+            try:
+                values[key] = int(value)
+            except ValueError:
+                errors.append(f"{path}: {key} is not a number ({value})")
+        elif key in FIGURES:
+            try:
+                values[key] = float(value)
+            except ValueError:
+                errors.append(f"{path}: {key} is not a number ({value})")
+        else:
+            errors.append(f"{path}: unknown line '{line}'")
+    for key in ("design",) + INTEGERS + FIGURES:
+        if key not in values:
+            errors.append(f"{path}: {key} is missing")
+    return values
+
+
+def parse_logs(folder, errors):
+    seconds = 0.0
+    peak_kb = 0
+    for step in STEPS:
+        path = folder / f"{step}.log"
+        if not path.is_file():
+            errors.append(f"{path} is missing")
+            continue
+        found = [ELAPSED.match(line) for line in path.read_text(errors="replace").splitlines()]
+        found = [match for match in found if match]
+        if not found:
+            errors.append(f"{path}: no elapsed time line")
+            continue
+        for match in found:
+            hours, minutes, secs, memory = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak_kb = max(peak_kb, int(memory))
+    # The other logs (I/O placement, resizing, fill) are timed as well
+    for path in sorted(folder.glob("*.log")):
+        if path.stem in STEPS:
+            continue
+        for line in path.read_text(errors="replace").splitlines():
+            match = ELAPSED.match(line)
+            if match:
+                hours, minutes, secs, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb
+
+
+def check(values, errors, design):
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = values.get(f"{kind}_ps_{corner}")
+            if slack is not None and slack < 0:
+                errors.append(f"{design}: {kind} slack {slack} ps at {corner}")
+    for key in ("unrouted_nets", "drc_violations"):
+        if values.get(key, 0) > 0:
+            errors.append(f"{design}: {values[key]} {key.replace('_', ' ')}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Layout sign-off table of every unit")
+    parser.add_argument("work", type=Path, help="flow work folder (WORK_HOME)")
+    parser.add_argument("designs", nargs="+", help="unit or top names")
+    parser.add_argument("--out", type=Path, help="table file")
+    args = parser.parse_args()
+
+    errors = []
+    header = (
+        f"{'design':<12} {'cells':>7} {'area_um2':>10} {'macros':>6} "
+        + " ".join(f"{k + '_' + c:>9}" for c in CORNERS for k in ("setup", "hold"))
+        + f" {'unrouted':>8} {'drc':>5} {'wall_min':>8} {'peak_gb':>7}"
+    )
+    rows = [header]
+    for design in args.designs:
+        nickname = f"{design}_layout"
+        summary = args.work / "reports" / PLATFORM / nickname / VARIANT / "signoff.txt"
+        logs = args.work / "logs" / PLATFORM / nickname / VARIANT
+        if not summary.is_file():
+            errors.append(f"{summary} is missing")
+            rows.append(f"{design:<12} no sign-off summary")
+            continue
+        values = parse_summary(summary, errors)
+        seconds, peak_kb = parse_logs(logs, errors)
+        check(values, errors, design)
+        if any(key not in values for key in INTEGERS + FIGURES):
+            rows.append(f"{design:<12} incomplete sign-off summary")
+            continue
+        rows.append(
+            f"{design:<12} {values['cells']:>7} {values['area_um2']:>10.1f} "
+            f"{values['macros']:>6} "
+            + " ".join(
+                f"{values[f'{k}_ps_{c}']:>9.1f}" for c in CORNERS for k in ("setup", "hold")
+            )
+            + f" {values['unrouted_nets']:>8} {values['drc_violations']:>5}"
+            f" {seconds / 60:>8.1f} {peak_kb / 1048576:>7.1f}"
+        )
+
+    text = "\n".join(rows) + "\n"
+    print(text, end="")
+    if args.out:
+        args.out.write_text(text)
+    for error in errors:
+        print(f"Error: {error}")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
