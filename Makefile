@@ -85,8 +85,8 @@ SYN_HOME  := $(CURDIR)/build/syn
 SYN_CORES := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 UNIT      ?=
 
-# Layout units, smallest first
-PNR_UNITS := chf_result chf_fold chf_trilin chf_cone chf_xform chf_epoch \
+# Layout units, those of known size smallest first
+PNR_UNITS := chf_fold chf_result chf_trilin chf_cone chf_xform chf_epoch \
              chf_regs chf_mem chf_box chf_rayq chf_bcache
 
 ORFS       = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

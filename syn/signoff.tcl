@@ -92,24 +92,39 @@ if { $unrouted > 0 } {
   lappend errors "$unrouted nets are not routed"
 }
 
-# The router writes its report also when it is clean, so a missing file
-# means that detailed routing did not finish.
-set drc $::env(REPORTS_DIR)/5_route_drc.rpt
-if { [file exists $drc] } {
+# The router's own count is the figure. Its report, where written, must
+# agree, so a violation is not lost between the two.
+set metrics $::env(LOG_DIR)/5_2_route.json
+set metric detailedroute__route__drc_errors
+set violations -1
+if { [file exists $metrics] } {
+  package require json
+  set file [open $metrics r]
+  set values [json::json2dict [read $file]]
+  close $file
+  if { [dict exists $values $metric] } {
+    set violations [dict get $values $metric]
+  }
+}
+if { ![string is integer -strict $violations] || $violations < 0 } {
+  lappend errors "$metric is missing from $metrics"
   set violations 0
+}
+
+set drc $::env(REPORTS_DIR)/5_route_drc.rpt
+set listed 0
+if { [file exists $drc] } {
   set file [open $drc r]
   foreach line [split [read $file] "\n"] {
     if { [string match "violation type:*" [string trim $line]] } {
-      incr violations
+      incr listed
     }
   }
   close $file
-  puts $out [format "%-22s %d" drc_violations $violations]
-  if { $violations > 0 } {
-    lappend errors "$violations router DRC violations"
-  }
-} else {
-  lappend errors "$drc is missing"
+}
+puts $out [format "%-22s %d" drc_violations [expr {max($violations, $listed)}]]
+if { $violations > 0 || $listed > 0 } {
+  lappend errors "router DRC violations: $violations counted, $listed listed in $drc"
 }
 
 foreach error $errors {
