@@ -41,6 +41,9 @@ def logic_lines(path):
     inside_assertions = False
     for number, line in enumerate(lines, 1):
         stripped = line.strip()
+        # The formal properties and their ghost state close the module
+        if stripped == "// Formal properties":
+            break
         if stripped.startswith("`ifndef SYNTHESIS"):
             inside_assertions = True
         if inside_assertions:
