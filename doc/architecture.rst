@@ -476,8 +476,7 @@ lookup, unless the line was invalidated, in which case it reads memory
 again. The owner of a set is woken whenever a way is given back, and every
 way is given back within a fill latency plus that pin time. A way waiter gets a way
 after at most one turn of every other ray slot, because no other slot owns
-a set twice before it owns once. A ray that finished with a memory error in
-the group that took a record keeps its pin until its slot is freed.
+a set twice before it owns once.
 
 7.4 Full MSHR file
 ------------------

@@ -179,8 +179,8 @@ at least once.
      - Invariant, assertion
      - Both
    * - Wake-up
-     - A parked ray is in a live MSHR's waiter mask, in the way mask or in
-       the full-file mask. A full-file waiter exists only while no MSHR is
+     - A parked ray holds a wait record naming a live MSHR, or is in the way
+       mask or in the full-file mask. A full-file waiter exists only while no MSHR is
        free and unreserved. A
        reservation belongs to a ray slot that is in use and will use or
        release it. Waiter, pin, way and full-file bits only name rays in
@@ -271,8 +271,8 @@ the counterexample of section 6 that forced it.
    * - 1
      - A lookup is resolved in this order. A valid tag for its slot is a hit,
        and a hit on an error line ends the ray with a memory-error status.
-       Otherwise a live MSHR for the slot takes the ray into its waiter mask
-       (a merge). Otherwise the lookup is a primary miss. A poisoned MSHR
+       Otherwise a live MSHR for the slot takes the ray as a waiter, by the
+       ray's wait record (a merge, rule 24). Otherwise the lookup is a primary miss. A poisoned MSHR
        never matches.
      - Section 5
    * - 2
@@ -352,8 +352,8 @@ the counterexample of section 6 that forced it.
      - Section 5
    * - 14
      - An invalidate clears a valid tag of its slot and poisons a live MSHR
-       of its slot. Poisoning releases the way, clears the waiter mask and
-       wakes every waiter at once. An MSHR that is already poisoned is left
+       of its slot. Poisoning releases the way, and wakes and clears
+       every wait record that names the MSHR at once. An MSHR that is already poisoned is left
        as it is.
        A filled MSHR of the slot loses its pins and frees.
      - Section 5, decided
