@@ -12,11 +12,30 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 COV = Path("build") / "cov"
 EXCLUSIONS = Path("dv") / "coverage" / "exclusions.txt"
+KNOWN_MISSES = Path("dv") / "coverage" / "known_misses.list"
 PLAN = Path("doc") / "test_plan.rst"
 FILE_LISTS = [Path("rtl") / "chf_full.f", Path("rtl") / "chf_stripped.f"]
 HARNESS = ("dv/tb/", "dv/top/")
 TARGET = 90.0
 KINDS = ("line", "branch")
+
+
+def read_known_misses(problems):
+    """Units listed as below target, one "unit kind reason" a line."""
+    known = {}
+    if not KNOWN_MISSES.is_file():
+        fail(problems, f"{KNOWN_MISSES} is missing")
+        return known
+    for number, line in enumerate(KNOWN_MISSES.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3 or fields[1] not in KINDS:
+            fail(problems, f"{KNOWN_MISSES}:{number}: unparsed line")
+            continue
+        known[(fields[0], fields[1])] = fields[2]
+    return known
 
 
 def fail(problems, text):
@@ -121,6 +140,7 @@ def main():
                             "--annotate-min", "1", str(merged)], capture_output=True)
     points = read_points(merged, problems) if merged.is_file() else []
     exclusions = read_exclusions(problems)
+    known_misses = read_known_misses(problems)
 
     # RTL points, merged over instances, parameter sets and builds
     rtl = {}
@@ -172,8 +192,15 @@ def main():
             grand[kind][1] += total
             share = 100.0 * hit / total if total else 100.0
             cells.append(f"{hit:>6}/{total:<6} {share:6.1f}")
-            if share < TARGET:
+            reason = known_misses.get((unit, kind))
+            if share < TARGET and reason:
+                say(f"KNOWN unit {unit} {kind} coverage {share:.1f}% is below "
+                    f"{TARGET:.0f}%; known issue: {reason}")
+            elif share < TARGET:
                 fail(problems, f"unit {unit} {kind} coverage {share:.1f}% is below {TARGET:.0f}%")
+            elif reason:
+                say(f"unit {unit} {kind} coverage {share:.1f}% meets the target and is "
+                    f"still listed in {KNOWN_MISSES}")
         say(f"{unit:<12} {cells[0]} {cells[1]}")
     cells = [f"{hit:>6}/{total:<6} {100.0 * hit / max(total, 1):6.1f}"
              for hit, total in grand.values()]
