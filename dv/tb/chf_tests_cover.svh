@@ -24,6 +24,13 @@ class chf_cover_test extends chf_test;
                          env.axi.held_count(low, high), count, timeout));
   endtask
 
+  function int reads_in(bit [31:0] low, bit [31:0] high);
+    int count;
+    count = 0;
+    foreach (env.axi.reads[i]) if (env.axi.in_range(env.axi.reads[i], low, high)) count++;
+    return count;
+  endfunction
+
   task wait_job(chf_job job, int timeout = 60000);
     int waited;
     waited = 0;
@@ -39,26 +46,31 @@ class chf_cover_test extends chf_test;
   // Every read ID outstanding
   // ==========================================================================
 
-  // Brick fills are held until the MSHR file is full. A commit then
-  // invalidates the indirection lines, whose fills are held for the rays of
-  // a second job, and at last the ray and list reads of two more jobs are
-  // held, so that every source has its reads in flight at once.
+  // Both caches share the MSHR file, so fills alone reach at most the MSHR
+  // count. Brick fills and the fills of the last indirection line are held
+  // until every MSHR is in use, and the ray and list reads of the three jobs
+  // fetched behind the holder are then held until every read ID is out.
   task reads_full();
     chf_asset      assets [$];
     chf_job        holder;
-    chf_job        second;
     chf_job        jobs   [$];
     chf_range      atlas_hold;
     chf_range      ind_hold;
-    chf_range      ray_hold;
+    chf_range      job_hold;
     bit     [31:0] atlas_low;
     bit     [31:0] atlas_high;
     bit     [31:0] ind_low;
     bit     [31:0] ind_high;
-    bit     [31:0] rays_low;
-    bit     [31:0] rays_high;
-    int            slots  [$];
+    bit     [31:0] ind_split;
+    bit     [31:0] ring_low;
+    bit     [31:0] ring_high;
+    bit     [31:0] jobs_low;
+    bit     [31:0] jobs_high;
     int            mshrs;
+    int            fills;
+    int            waited;
+    int            most;
+    int            peak   [4];
 
     env.standard_setup();
     mshrs = int'(env.config_word[21:17]);
@@ -77,46 +89,56 @@ class chf_cover_test extends chf_test;
     atlas_high = env.scene.atlas_base + 32'(512 * env.scene.next_slot);
     ind_low    = env.scene.ind_base & ~32'h1F;
     ind_high   = (env.scene.ind_base + 32'(2 * env.scene.next_entry) + 32'h1F) & ~32'h1F;
+    ind_split  = (ind_high - ind_low > 32) ? ind_high - 32 : ind_high;
+    ring_low   = 32'h0001_0000;
+    ring_high  = ring_low + 32'(32 * env.ring.entries());
 
-    // MSHR file full of held brick fills
+    // Every MSHR held by a fill
     atlas_hold = env.mem.add_read_hold(atlas_low, atlas_high);
+    ind_hold   = env.mem.add_read_hold(ind_split, ind_high);
     holder     = scene_job(96);
     env.submit(holder);
     env.enable(1);
-    wait_held(mshrs, atlas_low, atlas_high, 40000, "brick fills");
+    waited = 0;
+    fills  = 0;
+    while (fills < mshrs && waited < 40000) begin
+      env.wait_cycles(4);
+      waited += 4;
+      fills = env.axi.held_count(atlas_low, atlas_high) + env.axi.held_count(ind_split, ind_high);
+    end
+    tb_info($sformatf("fills held after %0d cycles: %0d brick, %0d indirection of %0d MSHRs",
+                      waited, env.axi.held_count(atlas_low, atlas_high),
+                      env.axi.held_count(ind_split, ind_high), mshrs));
+    if (fills < mshrs) tb_error($sformatf("fills: %0d of %0d MSHRs held", fills, mshrs));
 
-    // Indirection fills held after an invalidation of every line
-    ind_hold = env.mem.add_read_hold(ind_low, ind_high);
-    env.set_invalidate(slots, ind_low, 16'((ind_high - ind_low) / 32));
-    env.commit_now();
-    second = scene_job(96);
-    env.submit(second);
-    wait_held(1, ind_low, ind_high, 20000, "indirection fills");
-    env.wait_cycles(2000);
-
-    // Ray and list reads of the last jobs held
-    rays_low = env.scene.alloc(32, 32);
-    for (int j = 0; j < 2; j++) jobs.push_back(scene_job(64));
-    rays_high = env.scene.alloc(32, 32);
-    ray_hold  = env.mem.add_read_hold(rays_low, rays_high);
+    // Job reads of the jobs fetched ahead held
+    jobs_low = env.scene.alloc(32, 32);
+    for (int j = 0; j < 3; j++) jobs.push_back(scene_job(64));
+    jobs_high = env.scene.alloc(32, 32);
+    job_hold  = env.mem.add_read_hold(jobs_low, jobs_high);
     foreach (jobs[j]) env.post(jobs[j]);
     env.advance_tail();
-    env.wait_cycles(4000);
+    waited = 0;
+    most   = 0;
+    while (most < READ_LIMIT && waited < 20000) begin
+      env.wait_cycles(1);
+      waited++;
+      if (env.axi.outstanding_reads() > most) begin
+        most = env.axi.outstanding_reads();
+        peak = {reads_in(atlas_low, atlas_high), reads_in(ind_low, ind_high),
+                reads_in(ring_low, ring_high), reads_in(jobs_low, jobs_high)};
+      end
+    end
     tb_info($sformatf(
-            "reads outstanding %0d (most %0d), held: %0d brick, %0d indirection, %0d job reads",
-            env.axi.outstanding_reads(),
-            env.axi.max_reads_outstanding,
-            env.axi.held_count(atlas_low, atlas_high),
-            env.axi.held_count(ind_low, ind_high),
-            env.axi.held_count(rays_low, rays_high)
-            ));
+            "reads outstanding %0d (most %0d) after %0d cycles: %0d brick, %0d indirection, %0d descriptor, %0d ray or list",
+            most, env.axi.max_reads_outstanding, waited, peak[0], peak[1], peak[2], peak[3]));
     require(env.axi.max_reads_outstanding >= READ_LIMIT, "every read ID outstanding");
     if (env.axi.max_reads_outstanding > READ_LIMIT)
       tb_error($sformatf("%0d reads outstanding", env.axi.max_reads_outstanding));
 
     env.mem.drop_read_hold(atlas_hold);
     env.mem.drop_read_hold(ind_hold);
-    env.mem.drop_read_hold(ray_hold);
+    env.mem.drop_read_hold(job_hold);
     void'(env.axi.release_reads());
     env.wait_done();
   endtask
