@@ -293,8 +293,9 @@ mshr_full         Sixteen instances of four large assets under a 600-cycle laten
                   than 16 brick fills outstanding
 four_miss         Four overlapping instances of four assets, so that one pass misses on four
                   bricks, first with a single ray on a cold cache
-reads_full        Brick fills held until the MSHR file is full, then the ray and list
-                  reads of three more jobs held, so that 32 reads are outstanding
+reads_full        Brick and indirection fills held until all 16 MSHRs are in use, then
+                  the ray and list reads of three more jobs held, so that exactly 32
+                  reads are outstanding
 perf              Step rate at the target conditions (section 5)
 commit_perf       Commit latency and throughput around a commit (section 5)
 overlap_perf      Step rate on the baked case ``overlap.scene`` in a steady window, with
