@@ -771,9 +771,9 @@ the formal build (``rtl/chf_formal.f``: 8 rays, two epoch slots, two MSHRs).
 Each proof takes the smallest cluster that holds the state of its property,
 here always one unit, in a harness under ``formal/`` that drives the unit's
 inputs within what the specification and the neighbouring units guarantee.
-``scripts/formal.sh`` runs every ``formal/*.sby`` job, four at a time, and
-fails unless each one ends with the status PASS, so an undecided proof, a
-counterexample or a missing tool fails the target.
+``scripts/formal.sh`` runs every ``formal/*.sby`` job, ``FORMAL_JOBS`` at a
+time (four unless set), and fails unless each one ends with the status PASS,
+so an undecided proof, a counterexample or a missing tool fails the target.
 
 10.1 Properties in the RTL
 --------------------------
@@ -783,9 +783,12 @@ The properties sit at the end of each unit in a block that is compiled when
 ``SYNTHESIS`` is not, so the Verilator builds of every unit test and
 top-level test check the same properties as concurrent assertions. Each is a
 clocked ``assert property`` of one expression, and the ghost state that a
-property needs (per-slot admission epochs, folded candidates, waiting rays)
-is kept in the same block. The harnesses add their own assumptions and a
-few lemmas (``l_*``), which are proved together with the properties and
+property needs (per-slot admission epochs, folded candidates, rays owed a
+wake-up) is kept in the same block. Two properties of chf_rayq_sched
+(``f_static_epoch``, ``f_static_read_epoch``) read the flop model of the
+static RAM and are compiled for the formal build only, because the full
+build maps that RAM to macros. The harnesses add their own assumptions and
+a few lemmas (``l_*``), which are proved together with the properties and
 help k-induction close.
 
 10.2 Results
@@ -793,13 +796,12 @@ help k-induction close.
 
 The following table lists the proofs. Times are the wall-clock seconds of
 each job and, in parentheses, its processor seconds, measured by ``make
-formal`` with four jobs in parallel on a shared machine at a load average
-above 30.
+formal FORMAL_JOBS=3`` on a shared machine at a load average of about 20.
 
 ======================================== ============================= =========== ================= ====== ========
 Property                                 Cluster (job)                 Engine      Depth             Result Time
 ======================================== ============================= =========== ================= ====== ========
-No slot released with a reference        chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass   67 (7)
+No slot released with a reference        chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass   11 (6)
 (``f_release_unreferenced``), a slot                                   yices       full proof
 with references stays live
 (``f_referenced_live``,
@@ -813,37 +815,43 @@ time, never of a live epoch                                            yices    
 (``f_retire_in_sequence``,
 ``f_live_unretired``,
 ``f_retire_behind_current``)
-Every pass belongs to an admitted ray    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass   21 (3)
+Every pass belongs to an admitted ray    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass   145 (93)
 without a result and is its only pass                                  yices       full proof
 in flight, one DONE write-back per
 admission, a slot offered again only
 after its free (``f_issue_open_ray``,
 ``f_one_result``, ``f_free_slot_settled``
 and the slot-state lemmas)
-Every pass carries the admission epoch   chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
-(``f_issue_admission_epoch``,                                          yices       full proof
+Every pass carries the admission epoch:  chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
+the static RAM holds it for every open                                 yices       full proof
+slot, its first read stage and its
+output return it beside the slot
+flags, and the issued record carries it
+(``f_static_epoch``,
+``f_static_read_epoch``,
+``f_issue_admission_epoch``,
 ``f_epoch_kept``)
 A wake-up is never lost, and a parked    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
 ray is ready the cycle after it                                        yices       full proof
 (``f_wake_not_lost``, ``f_wake_held``)
-Each candidate of a step is folded at    chf_fold (``fold``)           abc pdr     full proof        pass   865 (88)
+Each candidate of a step is folded at    chf_fold (``fold``)           abc pdr     full proof        pass   187 (126)
 most once, only if selected, and a
 complete step has folded all of them;
 the pending mask is the selected
 candidates not yet folded
 (``f_fold_once``, ``f_fold_selected``,
 ``f_fold_complete``, ``f_fold_pending``)
-The aperture written for the next step   chf_cone, arithmetic cut      smtbmc      k-induction, 8,   pass   15 (1)
+The aperture written for the next step   chf_cone, arithmetic cut      smtbmc      k-induction, 8,   pass   5 (1)
 never exceeds the step's own, a first    (``cone_step``)               yices       full proof
 step starts at 1.0, and t after a step
 that continues is at least t
 (``f_aperture_never_increases``,
 ``f_first_aperture``, ``f_early_t``)
-t written back is never below the        chf_cone, arithmetic cut      smtbmc      BMC, 64 cycles    pass   401 (49)
+t written back is never below the        chf_cone, arithmetic cut      smtbmc      BMC, 64 cycles    pass   80 (52)
 step's t (``f_t_never_decreases`` and    (``cone_t``)                  yices       from reset
 the stage checks ``f_middle_t`` to
 ``f_last_t``)
-An MSHR is granted only when free or to  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass   13 (1)
+An MSHR is granted only when free or to  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass   4 (1)
 the ray that reserved it, a reserved                                   yices       full proof
 MSHR holds nothing, one reservation per
 ray, one MSHR per key
@@ -852,25 +860,39 @@ ray, one MSHR per key
 ``f_one_reservation_per_ray``,
 ``f_one_mshr_per_key``)
 A cache way of a set is held by at most  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass
-one fill or pinned line                                                yices       full proof
-(``f_way_exclusive``)
-Nothing is lost from a waiter mask: a    chf_bcache_waiters            smtbmc      k-induction, 10,  pass   293 (27)
-ray that joined a mask stays in one      (``waiters``)                 yices       full proof
-until it is woken, freed or reissued
-(``f_waiter_kept``)
-Every waiter of a fill or poison, and    chf_bcache_waiters            smtbmc      k-induction, 10,  pass
-every way waiter at a way release, is    (``waiters``)                 yices       full proof
-woken in the next cycle
-(``f_wake_bound``)
+one fill or pinned line, and a set held                                yices       full proof
+for its way owner is allocated in by no
+other ray (``f_way_exclusive``,
+``f_owner_set``)
+Nothing is lost from a wait record: a    chf_bcache_waiters            smtbmc      k-induction, 10,  pass   124 (119)
+ray that took a record or joined the     (``waiters``)                 bitwuzla    full proof
+full-file or way mask keeps a record or
+a mask bit until it is woken, freed or
+reissued (``f_waiter_kept``)
+Every ray whose record names an MSHR     chf_bcache_waiters            smtbmc      k-induction, 10,  pass
+that fills or is poisoned, and every     (``waiters``)                 bitwuzla    full proof
+indirection record at a poison of the
+indirection cache, is woken in the next
+cycle (``f_wake_bound``)
+Each MSHR's count equals the number of   chf_bcache_waiters            smtbmc      k-induction, 10,  pass
+records that name it                     (``waiters``)                 bitwuzla    full proof
+(``f_count_exact``)
+A way given back wakes the parked way    chf_bcache_waiters            smtbmc      k-induction, 10,  pass
+owner in the next cycle, or the whole    (``waiters``)                 bitwuzla    full proof
+way mask while there is no owner, and
+wakes no other ray of the way mask
+while an owner holds a set
+(``f_owner_woken``, ``f_owner_alone``)
 ======================================== ============================= =========== ================= ====== ========
 
-The processor times add up to about three minutes. A complete ``make formal``
-took 13 min 44 s of wall-clock time on the loaded machine, so the target of
-about eight minutes on four cores was not shown there. The t property of the cone is bounded
-because k-induction through the 46-cycle pipeline, whose longest side-band
+The processor times add up to about six and a half minutes. A complete
+``make formal FORMAL_JOBS=3`` took 204 s of wall-clock time, within the
+target of about eight minutes on four cores. The t property of the cone is
+bounded because k-induction through the 46-cycle pipeline, whose longest side-band
 delay sits on a RAM, did not finish within ten minutes. The depth of 64
 cycles covers the reset and a full pass of the pipeline with a new record
-in every cycle.
+in every cycle. The waiters job runs on bitwuzla because yices took more
+than five minutes for step 7 of the base case.
 
 10.3 Assumptions
 ----------------
@@ -905,12 +927,18 @@ mshr        A request that found a way names a key that no active MSHR of its
             kind holds and a way that the held mask of its set shows free.
             Fill ends name live MSHRs of their kind and never a poisoned one
             with data, and a reservation goes to a ray without one while a
-            full-file waiter exists and an MSHR is open.
-waiters     MSHRs are allocated when idle, then filled and released, or
-            poisoned and drained. Merges target live MSHRs outside their fill,
-            poison and release cycles. A reservation follows a valid pick, and
-            a brick lookup removes a ray only after it started a new pass
-            group since it last joined a mask.
+            full-file waiter exists and an MSHR is open. The way owner and
+            its set are free.
+waiters     MSHRs are allocated when idle, at most one per cycle, then filled
+            and released, or poisoned and drained, and take the kind of the
+            cache that allocated them. Merges target live MSHRs of their own
+            cache outside their fill and poison cycles. At most one brick
+            MSHR is poisoned or loses its pins in a cycle, and each cache ends
+            at most one fill per cycle. Brick events come with a pass at the
+            brick stage, a pass group is one pass or two in consecutive
+            cycles of one ray, and a group reaches the brick stage only after
+            its issue at the indirection stage. A way is given back at every
+            poison and release. A reservation follows a valid pick.
 =========== ===================================================================
 
 10.4 Limits
@@ -921,15 +949,27 @@ reads of the lane tables and the brick cache by epoch slot beyond the pass
 records, and the monotonic t and aperture are proved for each step, so the
 claim across steps also needs the cone RAM and the t RAM to return what was
 last written for the slot, which the simulation checks of chf_rayq_sched
-cover. No cover trace shows that every assumption leaves the properties
-reachable. The reach of one property was checked by hand: ``f_way_exclusive``
-fails within four cycles once the way assumption of the indirection request
-is removed.
+cover. The admission epoch of a pass is proved through the flop model of the
+static RAM, so the macro mapping of the full build relies on the RAM
+wrapper's own tests. No cover trace shows that every assumption leaves the
+properties reachable. The reach of one property was checked by hand:
+``f_way_exclusive`` fails within four cycles once the way assumption of the
+indirection request is removed.
 
-In simulation the properties were run by the unit tests of chf_epoch,
-chf_rayq, chf_fold, chf_cone and chf_bcache on the builds that those tests
-use, which pass, except that the layout build of the chf_bcache test has not
-been run with them. The top-level tests have not yet been run with them.
+``f_waiter_kept`` owes nothing to a wait that a pass group takes after the
+ray was already woken since the group's issue, because that wake-up is held
+in the ray's flag in chf_rayq_sched (``f_wake_held``) and the ray returns
+ready. The claim across the two units rests on that pairing and is not
+proved as one cluster. The way-owner proofs show the wake-up of the owner
+and that only one ray owns at a time, and the bounded wait of a way-mask ray
+(one turn of every other ray slot) is not proved.
+
+In simulation the properties were run on this tree by the unit tests of
+chf_rayq (full and formal builds, seeds 1 to 3), which pass, and by the
+top-level test ``stress`` with seed 1 on the full and the stripped build,
+which passes on both with no assertion firing. @bcache@ The unit tests of
+chf_epoch, chf_fold and chf_cone, whose properties did not change, were not
+run again on this tree.
 
 11 Coverage
 ===========

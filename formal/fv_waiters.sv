@@ -9,36 +9,36 @@ module fv_waiters
     localparam int unsigned RAYS   = CFG.rays,
     localparam int unsigned MSHRS  = CFG.mshrs,
     localparam int unsigned MSHR_W = 1,
-    localparam int unsigned RAY_W  = 3
+    localparam int unsigned RAY_W  = 3,
+    localparam int unsigned SET_W  = 4
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
-    input logic                         alloc_i,
+    input logic [       1:0]            alloc_i,
     input logic [MSHR_W-1:0]            alloc_index_i,
-    input logic                         alloc_ind_i,
-    input logic [ RAY_W-1:0]            alloc_ray_i,
+    input logic [       1:0][RAY_W-1:0] ray_i,
     input logic [       1:0]            merge_i,
-    input logic [       1:0][RAY_W-1:0] merge_ray_i,
     input logic [       1:0][MSHRS-1:0] merge_target_i,
     input logic [       1:0]            direct_i,
-    input logic [       1:0][RAY_W-1:0] direct_ray_i,
     input logic                         issue_i,
-    input logic [ RAY_W-1:0]            issue_ray_i,
     input logic [       1:0]            join_i,
-    input logic [       1:0][RAY_W-1:0] join_ray_i,
     input logic [ MSHRS-1:0]            poison_i,
     input logic [ MSHRS-1:0]            fill_i,
     input logic [ MSHRS-1:0]            free_i,
     input logic [ MSHRS-1:0]            drain_i,
-    input logic                         look_brick_i,
-    input logic [ RAY_W-1:0]            look_brick_ray_i,
+    input logic                         brick_pass_i,
+    input logic                         brick_first_i,
+    input logic                         brick_last_i,
+    input logic                         brick_replay_i,
     input logic [       1:0]            block_i,
-    input logic [       1:0][RAY_W-1:0] block_ray_i,
-    input logic                         way_free_i,
+    input logic [       1:0][SET_W-1:0] block_set_i,
     input logic                         reserve_i,
     input logic                         slot_free_valid_i,
     input logic [ RAY_W-1:0]            slot_free_i
 );
+
+  localparam int unsigned BRICK = 0;
+  localparam int unsigned IND = 1;
 
   typedef enum logic [1:0] {
     MSHR_IDLE     = 2'd0,
@@ -65,10 +65,12 @@ module fv_waiters
   // ==========================================================================
 
   // An MSHR is allocated, then filled and pinned until released, or
-  // poisoned and drained when its fill ends
-  mshr_state_e             state_q[MSHRS];
+  // poisoned and drained when its fill ends. A pinned line can also be
+  // released by an invalidate.
+  mshr_state_e             state_q  [MSHRS];
   logic        [MSHRS-1:0] ind_q;
   logic        [MSHRS-1:0] filled;
+  logic                    way_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,9 +78,9 @@ module fv_waiters
       for (int m = 0; m < MSHRS; m++) state_q[m] <= MSHR_IDLE;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
-        if (alloc_i && alloc_index_i == MSHR_W'(m)) begin
+        if (alloc_i != '0 && alloc_index_i == MSHR_W'(m)) begin
           state_q[m] <= MSHR_LIVE;
-          ind_q[m]   <= alloc_ind_i;
+          ind_q[m]   <= alloc_i[IND];
         end else if (fill_i[m]) begin
           state_q[m] <= MSHR_FILLED;
         end else if (poison_i[m]) begin
@@ -94,12 +96,15 @@ module fv_waiters
     for (int m = 0; m < MSHRS; m++) filled[m] = state_q[m] == MSHR_FILLED;
   end
 
+  assign way_free = poison_i != '0 || free_i != '0;
+
   // ==========================================================================
   // Unit
   // ==========================================================================
 
-  logic            pick_valid;
-  logic [RAYS-1:0] waiting;
+  logic             pick_valid;
+  logic [MSHRS-1:0] pinned;
+  logic [ RAYS-1:0] waiting;
 
   chf_bcache_waiters #(
       .CFG(CFG)
@@ -108,36 +113,37 @@ module fv_waiters
       .rst_ni           (rst_ni),
       .alloc_i          (alloc_i),
       .alloc_index_i    (alloc_index_i),
-      .alloc_ray_i      (alloc_ray_i),
+      .ray_i            (ray_i),
       .merge_i          (merge_i),
-      .merge_ray_i      (merge_ray_i),
       .merge_target_i   (merge_target_i),
       .direct_i         (direct_i),
-      .direct_ray_i     (direct_ray_i),
       .issue_i          (issue_i),
-      .issue_ray_i      (issue_ray_i),
       .join_i           (join_i),
-      .join_ray_i       (join_ray_i),
       .poison_i         (poison_i),
       .fill_i           (fill_i),
       .free_i           (free_i),
       .filled_i         (filled),
       .ind_i            (ind_q),
-      .look_brick_i     (look_brick_i),
-      .look_brick_ray_i (look_brick_ray_i),
+      .brick_pass_i     (brick_pass_i),
+      .brick_first_i    (brick_first_i),
+      .brick_last_i     (brick_last_i),
+      .brick_replay_i   (brick_replay_i),
       .look_ind_i       (issue_i),
-      .look_ind_ray_i   (issue_ray_i),
       .block_i          (block_i),
-      .block_ray_i      (block_ray_i),
-      .way_free_i       (way_free_i),
+      .block_set_i      (block_set_i),
+      .way_free_i       (way_free),
       .reserve_i        (reserve_i),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i),
       .full_waiting_o   (),
       .pick_valid_o     (pick_valid),
       .pick_o           (),
-      .pinned_o         (),
+      .pinned_o         (pinned),
       .waiting_o        (waiting),
+      .hold_valid_o     (),
+      .hold_ind_o       (),
+      .hold_set_o       (),
+      .hold_owner_o     (),
       .wake_valid_o     (),
       .wake_mask_o      ()
   );
@@ -146,25 +152,35 @@ module fv_waiters
   // Assumptions
   // ==========================================================================
 
-  // A brick lookup leaves the masks only for a ray that started a new pass
-  // group since it last joined one
-  logic [RAYS-1:0] started_q;
-  logic [RAYS-1:0] joined;
+  // Brick events come with a pass at the brick stage. A pass group is one
+  // pass or two in consecutive cycles. A pinned line is released only by an
+  // invalidate, which names one brick slot, and each cache ends at most one
+  // fill per cycle.
+  logic [MSHRS-1:0] brick_drop;
+  logic [MSHRS-1:0] brick_fill;
+  logic [MSHRS-1:0] ind_fill;
+
+  // A pass group reaches the brick stage only after its issue at the
+  // indirection stage, so a ray's brick record of an earlier group sees a
+  // new group only after that group was issued
+  logic [ RAYS-1:0] started_q;
+  logic [ RAYS-1:0] brick_joined;
 
   always_comb begin
-    joined = '0;
-    if (alloc_i) joined[alloc_ray_i] = 1'b1;
-    for (int r = 0; r < 2; r++) begin
-      if (merge_i[r]) joined[merge_ray_i[r]] = 1'b1;
-      if (join_i[r]) joined[join_ray_i[r]] = 1'b1;
-      if (block_i[r]) joined[block_ray_i[r]] = 1'b1;
+    brick_joined = '0;
+    if (alloc_i[BRICK] || merge_i[BRICK] || join_i[BRICK] || block_i[BRICK]) begin
+      brick_joined[ray_i[BRICK]] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) started_q <= '0;
-    else started_q <= (started_q | (issue_i ? RAYS'(1) << issue_ray_i : '0)) & ~joined;
+    else started_q <= (started_q | (issue_i ? RAYS'(1) << ray_i[IND] : '0)) & ~brick_joined;
   end
+
+  assign brick_drop = (poison_i | (free_i & pinned)) & ~ind_q;
+  assign brick_fill = fill_i & ~ind_q;
+  assign ind_fill   = fill_i & ind_q;
 
   always_comb begin
     if (rst_ni) begin
@@ -175,17 +191,25 @@ module fv_waiters
         assume (!drain_i[m] || state_q[m] == MSHR_POISONED);
         assume (!(fill_i[m] && poison_i[m]));
       end
-      assume (!alloc_i || state_q[alloc_index_i] == MSHR_IDLE);
-      for (int r = 0; r < 2; r++) begin
+      assume ((brick_drop & (brick_drop - 1'b1)) == '0);
+      assume ((brick_fill & (brick_fill - 1'b1)) == '0);
+      assume ((ind_fill & (ind_fill - 1'b1)) == '0);
+      assume (alloc_i != 2'b11);
+      assume (alloc_i == '0 || state_q[alloc_index_i] == MSHR_IDLE);
+      for (int c = 0; c < 2; c++) begin
         for (int m = 0; m < MSHRS; m++) begin
-          assume (!(merge_i[r] && merge_target_i[r][m]) ||
-              (state_q[m] == MSHR_LIVE && !fill_i[m] && !poison_i[m]));
+          assume (!(merge_i[c] && merge_target_i[c][m]) ||
+              (state_q[m] == MSHR_LIVE && !fill_i[m] && !poison_i[m] && ind_q[m] == 1'(c)));
         end
-        assume (!merge_i[r] || merge_target_i[r] != '0);
+        assume (!merge_i[c] || merge_target_i[c] != '0);
       end
+      assume (brick_pass_i || (alloc_i[BRICK] == 1'b0 && merge_i[BRICK] == 1'b0 &&
+          direct_i[BRICK] == 1'b0 && join_i[BRICK] == 1'b0 && block_i[BRICK] == 1'b0 &&
+          !brick_replay_i));
+      assume (u_waiters.group_q.valid == (brick_pass_i && !brick_first_i));
+      assume (!u_waiters.group_q.valid || (ray_i[BRICK] == u_waiters.group_q.ray && brick_last_i));
       assume (!reserve_i || pick_valid);
-      assume (!look_brick_i || started_q[look_brick_ray_i] ||
-          (issue_i && issue_ray_i == look_brick_ray_i));
+      assume (!(brick_pass_i && brick_first_i) || started_q[ray_i[BRICK]]);
     end
   end
 
@@ -193,29 +217,71 @@ module fv_waiters
   // Lemmas
   // ==========================================================================
 
-  for (genvar m = 0; m < MSHRS; m++) begin : g_mshr
-    l_idle_empty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (state_q[m] != MSHR_IDLE && state_q[m] != MSHR_POISONED) || u_waiters.mask_q[m] == '0);
-  end
-
-  // A waiting ray is in the mask of a live MSHR or in the full-file or way mask
-  logic [RAYS-1:0] live_waiting;
+  // A record names a live or filled MSHR of its own cache
+  logic record_wrong;
 
   always_comb begin
-    live_waiting = u_waiters.full_q | u_waiters.way_q;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (state_q[m] == MSHR_LIVE) live_waiting |= u_waiters.mask_q[m];
+    record_wrong = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      for (int r = 0; r < RAYS; r++) begin
+        if (u_waiters.held_q[c][r]) begin
+          if (state_q[u_waiters.target_q[c][r]] == MSHR_IDLE ||
+              state_q[u_waiters.target_q[c][r]] == MSHR_POISONED ||
+              ind_q[u_waiters.target_q[c][r]] != 1'(c)) begin
+            record_wrong = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  l_record_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !record_wrong);
+
+  // A ray owed a wake-up is in a mask or holds a record of a live MSHR, and
+  // without the brick record once its next group has issued
+  logic [RAYS-1:0] live_brick;
+  logic [RAYS-1:0] live_other;
+
+  always_comb begin
+    live_other = u_waiters.full_q | u_waiters.way_q;
+    live_brick = '0;
+    for (int r = 0; r < RAYS; r++) begin
+      if (u_waiters.held_q[IND][r] && state_q[u_waiters.target_q[IND][r]] == MSHR_LIVE) begin
+        live_other[r] = 1'b1;
+      end
+      if (u_waiters.held_q[BRICK][r] && state_q[u_waiters.target_q[BRICK][r]] == MSHR_LIVE) begin
+        live_brick[r] = 1'b1;
+      end
     end
   end
 
   l_joined_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_waiters.waiter_joined_q & ~live_waiting) == '0);
+      (u_waiters.waiter_joined_q & ~(live_other | live_brick)) == '0);
 
-  l_started :
+  l_joined_started :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (u_waiters.waiter_joined_q & started_q) == '0);
+      (u_waiters.waiter_joined_q & started_q & ~live_other) == '0);
+
+  // An indirection record is taken after the issue of the ray's group, so
+  // one that names a filled MSHR has woken its ray since. The record that
+  // the first pass of a group took names a live MSHR at the second pass.
+  logic [RAYS-1:0] ind_pin;
+
+  always_comb begin
+    for (int r = 0; r < RAYS; r++) begin
+      ind_pin[r] = u_waiters.held_q[IND][r] && state_q[u_waiters.target_q[IND][r]] == MSHR_FILLED;
+    end
+  end
+
+  l_ind_pin_woken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ind_pin & ~u_waiters.waiter_woken_q) == '0);
+
+  l_group_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_waiters.group_q.valid && u_waiters.group_q.own) || live_brick[u_waiters.group_q.ray]);
 
   logic unused;
   assign unused = ^{waiting};

@@ -3,7 +3,7 @@ mode prove
 depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D CHF_FORMAL -f rtl/chf_formal.f fv_waiters.sv --top fv_waiters

@@ -563,6 +563,16 @@ module chf_bcache_mshr
   // A cache way is held by at most one fill or pinned line
   f_way_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !way_shared);
+
+  // A set held for its way owner is allocated in by no other ray
+  f_owner_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(grant_o[REQ_BRICK] && hold_valid_i && !hold_ind_i &&
+        request_key_i[REQ_BRICK][SET_W-1:0] == SET_W'(hold_set_i) &&
+        request_ray_i[REQ_BRICK] != hold_owner_i) &&
+      !(grant_o[REQ_IND] && hold_valid_i && hold_ind_i &&
+        request_key_i[REQ_IND][IND_SET_W-1:0] == IND_SET_W'(hold_set_i) &&
+        request_ray_i[REQ_IND] != hold_owner_i));
   `undef CHF_MSHR_PROPERTIES
 `endif
 

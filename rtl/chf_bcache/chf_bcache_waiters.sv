@@ -726,54 +726,101 @@ module chf_bcache_waiters
 `endif
 
 `ifdef CHF_WAITERS_PROPERTIES
-  // Rays that entered a mask and have not been woken, freed or reissued
+  // Rays that entered a mask or took a record and have not been woken, freed
+  // or reissued. A wake-up after the issue of a pass group sets the ray's
+  // flag in the scheduler, so a later wait of that group is owed nothing.
+  logic [RAYS-1:0] waiter_woken_q;
   logic [RAYS-1:0] waiter_joined_q;
   logic [RAYS-1:0] waiter_joined;
   logic [RAYS-1:0] waiter_issued;
   logic [RAYS-1:0] waiter_due;
   logic [RAYS-1:0] waiter_due_q;
+  logic [RAYS-1:0] waiter_owner_due_q;
   logic [RAYS-1:0] waiter_woken;
+  logic [RAYS-1:0] waiter_owner;
 
-  assign waiter_issued = issue_i ? RAYS'(1) << issue_ray_i : '0;
+  assign waiter_issued = issue_i ? RAYS'(1) << ray_i[IND] : '0;
   assign waiter_woken  = wake_valid_o ? wake_mask_o : '0;
+  assign waiter_owner  = owner_valid_q ? RAYS'(1) << owner_q : '0;
 
   always_comb begin
     waiter_joined = '0;
-    if (alloc_i) waiter_joined[alloc_ray_i] = 1'b1;
-    for (int unsigned r = 0; r < 2; r++) begin
-      if (merge_i[r] && (merge_target_i[r] & ~poison_i) != '0) waiter_joined[merge_ray_i[r]] = 1'b1;
-      if (join_i[r]) waiter_joined[join_ray_i[r]] = 1'b1;
-      if (block_i[r]) waiter_joined[block_ray_i[r]] = 1'b1;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      if (alloc_i[c]) waiter_joined[ray_i[c]] = 1'b1;
+      if (merge_i[c] && (merge_target_i[c] & ~poison_i) != '0) waiter_joined[ray_i[c]] = 1'b1;
+      if (join_i[c]) waiter_joined[ray_i[c]] = 1'b1;
+      if (block_i[c]) waiter_joined[ray_i[c]] = 1'b1;
     end
   end
 
-  // Rays owed a wake-up in the next cycle: every waiter of a fill or a
-  // poison, and every way waiter when a way is released
+  // Rays owed a wake-up in the next cycle: every record that names a filling
+  // or poisoned MSHR, every indirection record at a range poison, and the
+  // way owner, or the whole way mask without one, when a way is given back
   always_comb begin
-    waiter_due = way_free_i ? way_q : '0;
-    for (int unsigned m = 0; m < MSHRS; m++) begin
-      if (fill_i[m] || poison_i[m]) waiter_due |= mask_q[m];
+    waiter_due = '0;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      for (int unsigned r = 0; r < RAYS; r++) begin
+        if (held_q[c][r] && (fill_i[target_q[c][r]] || poison_i[target_q[c][r]])) begin
+          waiter_due[r] = 1'b1;
+        end
+        if (c == IND && held_q[c][r] && (poison_i & ind_i) != '0) waiter_due[r] = 1'b1;
+      end
     end
     waiter_due &= ~freed;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiter_joined_q <= '0;
-      waiter_due_q    <= '0;
+      waiter_joined_q    <= '0;
+      waiter_woken_q     <= '0;
+      waiter_due_q       <= '0;
+      waiter_owner_due_q <= '0;
     end else begin
-      waiter_joined_q <= ((waiter_joined_q & ~waiter_issued) | waiter_joined) & ~wake & ~freed;
-      waiter_due_q    <= waiter_due;
+      waiter_woken_q <= (waiter_woken_q & ~waiter_issued) | wake;
+      waiter_joined_q <= ((waiter_joined_q & ~waiter_issued) |
+          (waiter_joined & ~(waiter_woken_q & ~waiter_issued))) & ~wake & ~freed;
+      waiter_due_q <= waiter_due;
+      waiter_owner_due_q <= way_free_i ? (owner_valid_q ? way_q & waiter_owner : way_q) & ~freed :
+          '0;
     end
   end
 
-  // Nothing is lost from a mask: a waiting ray leaves only with a wake-up
+  // Each count equals the number of records that name its MSHR
+  logic [MSHRS-1:0][COUNT_W-1:0] waiter_count;
+
+  always_comb begin
+    waiter_count = '0;
+    for (int unsigned c = 0; c < CACHES; c++) begin
+      for (int unsigned r = 0; r < RAYS; r++) begin
+        if (held_q[c][r]) waiter_count[target_q[c][r]] += COUNT_W'(1);
+      end
+    end
+  end
+
+  // Nothing is lost: a waiting ray leaves its record and masks only with a
+  // wake-up
   f_waiter_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (waiter_joined_q & ~waiting_o) == '0);
 
-  // A fill, a poison or a released way wakes its waiters one cycle later
+  // A fill or a poison wakes the rays whose records name it one cycle later
   f_wake_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (waiter_due_q & ~waiter_woken) == '0);
+
+  f_count_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiter_count == count_q);
+
+  // A way given back wakes the parked way owner, or the whole way mask while
+  // no ray owns a set
+  f_owner_woken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (waiter_owner_due_q & ~waiter_woken) == '0);
+
+  // One owner at a time, and a way given back wakes no other ray of the way
+  // mask while it owns
+  f_owner_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(owner_valid_q && (way_woken & ~waiter_owner) != '0) &&
+      !(hold_valid_o && !owner_valid_q));
   `undef CHF_WAITERS_PROPERTIES
 `endif
 

@@ -595,6 +595,14 @@ module chf_rayq_sched
   assign pick_stage = pick_read_valid && !pick_read.token;
   assign side_stage = read_valid && !read_side.token;
 
+  // Copied out of the array, which the formal front end reads only by index
+  // in a procedural block
+  epoch_t ray_slot_epoch[RAYS];
+
+  always_comb begin
+    for (int s = 0; s < RAYS; s++) ray_slot_epoch[s] = slot_epoch_q[s];
+  end
+
   always_comb begin
     issue_hot = (issue_valid_o && issue_o.side.kind != PASS_TOKEN) ? RAYS'(1) << issue_slot : '0;
     done_hot  = (writeback_valid_i && writeback_i.action == WB_DONE) ? writeback_hot : '0;
@@ -627,9 +635,11 @@ module chf_rayq_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_hot & (~ray_open_q | ray_flight_q)) == '0);
 
-  // Every pass reads under the ray's admission epoch
+  // Every pass reads under the ray's admission epoch, which the static RAM
+  // returns beside the slot flags
   f_issue_admission_epoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(side_stage && static_read.epoch != ray_epoch_q[read_side.slot]) &&
       !(issue_hot != '0 && issue_o.side.epoch != ray_epoch_q[issue_slot]));
 
   // One result per ray: no DONE write-back for a ray that has none coming
@@ -675,13 +685,41 @@ module chf_rayq_sched
 
     f_epoch_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !ray_open_q[s] || slot_epoch_q[s] == ray_epoch_q[s]);
+        !ray_open_q[s] || ray_slot_epoch[s] == ray_epoch_q[s]);
 
     f_result_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ray_result_q[s] == (state_q[s] == SLOT_DONE) &&
         (!ray_flight_q[s] || state_q[s] == SLOT_FLIGHT));
   end
+
+`ifdef CHF_FORMAL
+  // The static RAM of the formal build is made of flops, so its contents
+  // carry the admission epoch of every open slot to the issue stage
+  localparam bit STATIC_FLOPS = RAYS * $bits(static_t) <= 4096;
+
+  if (STATIC_FLOPS) begin : g_static_model
+    static_t static_entry [RAYS];
+    static_t static_first;
+
+    always_comb begin
+      for (int s = 0; s < RAYS; s++) static_entry[s] = u_static_ram.g_flops.memory[s];
+      static_first = u_static_ram.g_flops.read_q;
+    end
+
+    for (genvar s = 0; s < RAYS; s++) begin : g_entry
+      f_static_epoch :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !ray_open_q[s] || static_entry[s].epoch == ray_epoch_q[s]);
+    end
+
+    f_static_read_epoch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(pick_stage && static_first.epoch != ray_epoch_q[pick_read.slot]));
+  end else begin : g_static_macros
+    $error("chf_rayq_sched: the epoch proof needs the flop model of the static RAM");
+  end
+`endif
   `undef CHF_SCHED_PROPERTIES
 `endif
 
