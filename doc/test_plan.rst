@@ -965,11 +965,11 @@ and that only one ray owns at a time, and the bounded wait of a way-mask ray
 (one turn of every other ray slot) is not proved.
 
 In simulation the properties were run on this tree by the unit tests of
-chf_rayq (full and formal builds, seeds 1 to 3), which pass, and by the
-top-level test ``stress`` with seed 1 on the full and the stripped build,
-which passes on both with no assertion firing. @bcache@ The unit tests of
-chf_epoch, chf_fold and chf_cone, whose properties did not change, were not
-run again on this tree.
+chf_rayq (full and formal builds) and chf_bcache (full and layout builds),
+seeds 1 to 3 each, which pass, and by the top-level test ``stress`` with
+seed 1 on the full and the stripped build, which passes on both with no
+assertion firing. The unit tests of chf_epoch, chf_fold and chf_cone, whose
+properties did not change, were not run again on this tree.
 
 11 Coverage
 ===========
