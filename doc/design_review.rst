@@ -370,3 +370,80 @@ following table gives the findings.
      - Low
      - The victim rule is specified
      - Reading
+
+6 Review of the wait records and set owners
+===========================================
+
+The wait records, the per-MSHR counts, the set owners and the pins kept
+through replays were reviewed by a reviewer who had only the requirements
+and the specification. The reviewer worked two rays on one line and on
+different lines of a set, a group missing in both caches, a fill and a
+poison in one cycle, an invalidate against an MSHR with records, an owner
+freed or hitting after all, every way of a set pinned by rays waiting on
+it, the counts at 8 and 256 rays and the two-way layout build, and found no
+fault in those. The following table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The formal properties of the waiters still named the removed waiter
+       masks, so the simulation builds did not compile
+     - High
+     - The properties were rewritten for the records and counts
+     - ``make lint``, ``make formal``
+   * - C2
+     - An owner's job is aborted and its FINISH pass ends its turn in the
+       cycle in which every way of its set has become free and another
+       ray's first pass misses there. The hold still names the old owner,
+       so the new ray claims the set, parks, and no way given back ever
+       wakes it. The job never completes
+     - High
+     - None in this release. Letting go of the hold in the cycle in which a
+       turn can end removes it, and a directed case that hangs the present
+       design has been written for the cache testbench, but neither has
+       been run on every build
+     - Known issue
+   * - C3
+     - A ray with a live brick record whose next group allocates an
+       indirection MSHR is woken at once and reissues about once per step
+       loop until the brick fill returns
+     - Medium
+     - None in this release. Only throughput is lost. Waking at once only
+       when the old record names a filled MSHR would remove it
+     - Known issue
+   * - C4
+     - With the MSHR file full, a reserved ray blocked by an owner's hold
+       releases its reservation, and the owner's turn ends on the full file.
+       The two can swap between the masks again and again, so the bound on
+       a way waiter's wait does not hold under MSHR pressure
+     - Medium
+     - None in this release
+     - Known issue
+   * - C5
+     - A turn that ends one cycle after the picked waiter issued picks
+       nobody, and a way given back in the next cycle wakes the whole way
+       mask
+     - Low
+     - None in this release. Only the wake-up order is affected
+     - Known issue
+   * - C6
+     - A pick made in the cycle in which the picked ray's group issues is
+       not armed, so if that group is the ray's last, its turn lasts until
+       its slot is freed and ways given back meanwhile wake nobody
+     - Low
+     - None in this release. The turn ends when the slot is freed
+     - Known issue
+   * - C7
+     - The cache testbench's pinned-lane case admitted its blocked ray only
+       after seeing the pinned ray parked, which on some seeds never
+       happened
+     - Medium
+     - The blocked ray is admitted once the pinned ray's miss is read
+     - ``dv/unit/bcache`` (case 3)

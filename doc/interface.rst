@@ -760,8 +760,8 @@ live MSHRs or filled lines not yet looked up    its set, and while it does, a mi
                                                 no other slot owns twice before a parked ray
                                                 owns once. A turn ends when a pass group that
                                                 the owner issues after it became owner finds
-                                                a way or needs none, or when its slot is
-                                                freed
+                                                a way, needs none or finds the MSHR file
+                                                full, or when its slot is freed
 Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
                                                 reserved for one waiting ray, round-robin
 Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR

@@ -28,7 +28,8 @@ never drains the unit.
   in two copies so that two lanes can read it at once, 16 MSHRs with merged
   secondary misses, hit-under-miss, filled lines pinned until their waiters
   have looked them up, reservations for rays that find the MSHR file full,
-  and error lines for failed fills.
+  one owner at a time for a set with no way to give, and error lines for
+  failed fills.
 - Four live scene epochs with reference counts, commit by copy tokens that
   flow through the pipeline, per-epoch invalidate lists and an indirection
   range invalidate, retirement reports in sequence order and job abort. The
@@ -60,12 +61,19 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on the full and stripped
-builds), `make test` (every unit test and the top-level suite on both builds,
-eight seeds of the scene-change stress test among them, closing with a line
-`N passed, N failed`) and `make elab` (Yosys through read_slang: no latch,
-combinational loop, undriven or multiply driven net). `.ci/run` installs what
-it needs and runs the same command.
+which runs, in this order:
+
+| Target | Checks |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the full and stripped builds |
+| `make coverage` | The lists of `make test` (every unit test and the top-level suite on both builds, eight seeds of the scene-change stress test among them), built with Verilator line and user coverage. It fails on any failing test, as `make test` does, then merges the data and fails on a unit below 90% of its lines or branches that is not listed in `dv/coverage/known_misses.list`, on a missing data file or an unparsed line. The report per unit and of the test plan's cover points is `build/cov/report.txt` |
+| `make elab` | Yosys through read_slang: no latch, combinational loop, undriven or multiply driven net |
+| `make formal` | The SymbiYosys proofs of the formal build (8 rays, two epoch slots, two MSHRs), one job per file in `formal/`. Any status but PASS fails |
+| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its test. A survivor, a build error or a time-out fails |
+
+The suite runs once, under coverage, so `make test` is not run separately by
+CI. `.ci/run` installs what it needs, checks that the tools are present and
+runs the same command.
 
 Other targets: `make top TEST=<name> SEED=<n> BUILD=<build>` runs one
 top-level test, `make perf` the long performance runs, `make soak` sixteen
@@ -82,7 +90,9 @@ NumPy, and for the flow targets OpenROAD with the ASAP7 platform.
 ## Measured results
 
 The figures below were measured in this repository. Each names the target
-that produced it.
+that produced it. The step-rate and commit figures were taken on the branch
+of the scheduler change, and again on that of the cache change (0.938
+ray-steps per cycle on `overlap.scene`), before the two were merged.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -94,7 +104,9 @@ that produced it.
 | Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.993 under the overlap load (`overlap_commit`) | `make perf` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.56% of 4,096 rays (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off); 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
-| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +296 ps (chf_bcache) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_bcache +296, chf_rayq +862, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713 | `make synth-unit UNIT=<unit>`, each run on its unit before the final merge |
+| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +56 ps (chf_bcache) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_rayq +770, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713 | `make synth-unit UNIT=<unit>`, each run on its unit's branch |
+| Full-size design (full build, 256 rays, 64 KB), 2.5 ns, ASAP7 slow corner, after synthesis, hierarchy kept, default memory limit | not negative | +228 ps worst setup slack, 800,063 cells, 194,024 µm², 193 macros, on the tree before the staging bank, waiter and scheduler changes | `make synth` |
+| Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles, 204 s with three jobs | `make formal` |
 Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
 about twelve minutes on eight cores from a clean clone. The Murphi models pass
 `make model` in about four minutes.
@@ -103,69 +115,79 @@ about twelve minutes on eight cores from a clean clone. The Murphi models pass
 
 Each line is a missed target, a check not yet run, or a known weakness.
 
-- The two-copy sub-banks and their rotated row mapping change the cache
-  architecture and have not had the review that the plan had. The pipeline
-  model and rule 10 of the protocol models document still describe fill
-  beats that wait for an idle way, and the models were not rerun. The copies
-  double the bank macros (128 in the full build, 32 in the layout build).
 - Four of the 256 ray slots are reserved, one per epoch slot, for the first
   ray of each epoch. A run with one live epoch therefore holds at most 253
   rays, against the 256 of the step-rate target's condition.
 - The 16-cycle admission bound after a commit holds only for a job that is
   among the four oldest jobs not completed and whose first ray has been read
-  ahead. A job further back in the ring waits until it is fetched.
+  ahead. A job further back in the ring waits until it is fetched. A look-ahead
+  of the epoch field alone is not enough, because the job also needs a job
+  slot, and all four are held by older jobs that complete in ring order.
 - With smooth blending, unselected candidates enter the blend as one box
   floor, so two unselected instances within the blend radius of each other
   give a step distance above the true blended one, and a ray can pass
   through the fillet between them.
-- A ray waiting for a cache way can lose the way to a new miss on the same
-  set any number of times, so one ray can starve while the unit makes
-  progress. A lane that hit its pinned line but replayed for a bank conflict
-  or a fill beat loses the pin.
-- The testbench's scene builder gives instances a margin wider than their
-  grid's clearance around the geometry, which the specification no longer
-  allows. Results stay defined and are checked bit for bit, but such scenes
-  do not show the rendering that a legal scene would. The baked scenes
-  obey the rule except the deliberately tight capsule of the shapes cases.
-- `make synth` on the full-size design has not finished at the default
-  memory limit. With the hierarchy kept and the limit raised, an earlier
-  tree took 90 minutes (843,743 cells, 173,413 µm², 106 macros, worst setup
-  slack +350 ps) against an aim of well under an hour. The time went to an
-  optimisation pass that, in a flat run, removed a constant bit of the
-  cone's d·d side-band one stage per pass, and to ABC on the waiter masks,
-  the pass FIFO and the register file's staging bank, which was 8,192 flops
-  read through a 256-way select. The divider and multiplier registers now
-  carry no bit that is zero by construction, and the instance records sit
-  on a RAM in chf_regs, but chf_epoch still keeps a flop copy of them (16
-  records of 505 bits) because the copy tokens take their record one cycle
-  after the index, without a valid bit. `make synth` has not been rerun
-  since.
-- The per-unit timing figures above were taken on each unit's tree before
-  the final merge.
-- `make pnr` has not been run. The netlist reset check in Icarus has not
-  been run.
-- The mutant target is not yet part of the build. `make coverage` has not
-  yet finished a complete run, so its figures are not known.
+- A ray can hang when it claims a set in the cycle in which the set's owner
+  ends its turn with every way already free (design review, C2). A ray whose
+  group allocates an indirection MSHR while it holds a live brick record
+  reissues once per step loop until the brick fill returns (C3). Under a
+  full MSHR file the bound on a way waiter's wait does not hold (C4). Two
+  pick races change only the wake-up order or hold a turn until a slot is
+  freed (C5, C6).
+- A lane that will replay for a third sub-bank entry still holds off a fill
+  beat on its sub-bank, which costs fill latency (design review, B1).
+- The testbench's scene builder caps an instance's world box at 0.97 of the
+  half grid, and at 0.7 of that on x and y, so many builder instances have a
+  box that cuts into their geometry, against the specification's rule that
+  the box contains it. The box bound can then read above the true distance.
+  Results are still checked bit for bit. The protocol cases and `set_thrash`
+  place instances whose margin exceeds their grid's clearance on purpose, at
+  the call.
+- `make synth` on the full-size design finishes at the default memory limit
+  but not in well under an hour. On the tree before the staging bank,
+  waiter and scheduler changes it took 101 minutes of wall time and 65
+  minutes of CPU time, 81% of it in ABC, on a machine running other builds
+  (800,063 cells, 194,024 µm², 193 macros, worst setup slack +228 ps in
+  chf_result, on a path from the cache's fill FIFO into the statistics
+  outputs). The slowest ABC modules were chf_regs, chf_box, the pass FIFO,
+  the trilinear lanes, the blend and the reciprocal seeds, at 90 to 140
+  seconds each. chf_epoch still keeps a flop copy of the instance records
+  (16 records of 505 bits) because the copy tokens take their record one
+  cycle after the index, without a valid bit.
+- chf_bcache's worst setup slack fell from +296 ps to +56 ps with the set
+  owners. The worst path runs from the fill FIFO's read pointer through the
+  fill index encode and the per-slot record compares into the wake-up
+  vector. chf_bcache_waiters is still 38,883 cells.
+- The per-unit timing figures above were each taken on the unit's branch
+  before the final merge. chf_box and chf_xform were not rerun after their
+  lane-table stages moved into chf_epoch_tables.
+- `make pnr` has not completed for any unit. The layout build is laid out
+  unit by unit because it is far above 40,000 cells. chf_fold reached
+  global route (WC setup slack +759.5 ps, no hold violation after CTS) and
+  was stopped in detailed routing. chf_result (47,570 cells) and
+  chf_trilin (56,293 cells) are above 40,000 cells on their own. Each unit
+  port has a 500 ps delay, so paths between units are timed only by
+  `make synth`. `make netlist-check` (the Icarus reset check and a
+  top-level test on the netlist) has not been run on the design.
+- The 64-ray layout build's step rate has not been measured since the loop
+  was shortened.
 - `make formal` proves its properties per unit under assumptions on the
-  unit's inputs. The t property of chf_cone is a bounded proof (BMC, 64
-  cycles), monotonic t and aperture are proved for each step and not across
-  the cone RAM, and no cover trace checks the assumptions for vacuity. The
-  top-level tests have not yet been run with the new properties.
+  unit's inputs (test plan, section 10). The t property of chf_cone is a
+  bounded proof (BMC, 64 cycles), monotonic t and aperture are proved for
+  each step and not across the cone RAM, the bounded wait of a way waiter is
+  not proved, and no cover trace checks the assumptions for vacuity.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
   4 LSB (96.9%). The two models part at t of about 0.1, with d / (2 d_prev)
   between 0.32 and 0.49, through a small difference in d, not at the y and h
   rule's discontinuity.
-- No test has yet been seen to reach 32 reads outstanding (cover
-  `c_reads_full`, 21 seen), or an abort in the cycle in which a job closes
-  its admission. The tests `reads_full` and `abort_close` target them but
-  have not yet been run.
 - The directed tests of the protocol model cases (`proto_c1` to `proto_c5`)
-  have only been run against the fixed design. The pipeline model does not
-  include pinned lines.
+  have only been run against the fixed design. The pipeline model is cut
+  down to lanes reading row 0 of one set, and it does not include pinned
+  lines.
 - chf_bcache meets three rules of the protocol models in a delayed form: a
   freed or released MSHR is reserved for a full-file waiter one to two cycles
   later from a registered pick (no ray without a reservation may allocate
   meanwhile), and a pass group issued before a grant can use the
   reservation. The models were not rerun with that timing.
-- The 64-ray layout build's step rate has not been measured since the loop
-  was shortened.
+- The mutants' split into control and data lines is a pattern match on the
+  line, not a review.
