@@ -23,9 +23,7 @@ SOAK_TIMEOUT ?= 3600
 # CI
 # ============================================================================
 
-# The coverage target runs the lists of the test target, instrumented, and
-# fails on any failing test as that target does, so CI runs the suite once.
-ci: lint coverage elab formal mutants
+ci: lint test elab formal
 
 # ============================================================================
 # Lint

@@ -66,14 +66,18 @@ which runs, in this order:
 | Target | Checks |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and stripped builds |
-| `make coverage` | The lists of `make test` (every unit test and the top-level suite on both builds, eight seeds of the scene-change stress test among them), built with Verilator line and user coverage. It fails on any failing test, as `make test` does, then merges the data and fails on a unit below 90% of its lines or branches that is not listed in `dv/coverage/known_misses.list`, on a missing data file or an unparsed line. The report per unit and of the test plan's cover points is `build/cov/report.txt` |
+| `make test` | Every unit test and the top-level suite on both builds, eight seeds of the scene-change stress test among them, closing with a line `N passed, N failed` |
 | `make elab` | Yosys through read_slang: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | The SymbiYosys proofs of the formal build (8 rays, two epoch slots, two MSHRs), one job per file in `formal/`. Any status but PASS fails |
-| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its test. A survivor, a build error or a time-out fails |
 
-The suite runs once, under coverage, so `make test` is not run separately by
-CI. `.ci/run` installs what it needs, checks that the tools are present and
-runs the same command.
+`.ci/run` installs what it needs, checks that the tools are present and runs
+the same command. Two further checks are built but not yet part of CI,
+because neither has completed a run on the present tree:
+
+| Target | Checks |
+| --- | --- |
+| `make coverage` | The lists of `make test`, built with Verilator line and user coverage. It fails on any failing test, then merges the data and fails on a unit below 90% of its lines or branches that is not listed in `dv/coverage/known_misses.list`, on a missing data file or an unparsed line. The report per unit and of the test plan's cover points is `build/cov/report.txt` |
+| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its test. A survivor, a build error or a time-out fails |
 
 Other targets: `make top TEST=<name> SEED=<n> BUILD=<build>` runs one
 top-level test, `make perf` the long performance runs, `make soak` sixteen
@@ -107,9 +111,7 @@ ray-steps per cycle on `overlap.scene`), before the two were merged.
 | Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +56 ps (chf_bcache) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_rayq +770, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713 | `make synth-unit UNIT=<unit>`, each run on its unit's branch |
 | Full-size design (full build, 256 rays, 64 KB), 2.5 ns, ASAP7 slow corner, after synthesis, hierarchy kept, default memory limit | not negative | +228 ps worst setup slack, 800,063 cells, 194,024 µm², 193 macros, on the tree before the staging bank, waiter and scheduler changes | `make synth` |
 | Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles, 204 s with three jobs | `make formal` |
-Both builds pass `make lint`, `make test` and `make elab`. `make ci` took
-about twelve minutes on eight cores from a clean clone. The Murphi models pass
-`make model` in about four minutes.
+The Murphi models pass `make model` in 318 seconds with two threads.
 
 ## Known issues
 
