@@ -111,7 +111,10 @@ ray-steps per cycle on `overlap.scene`), before the two were merged.
 | Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +56 ps (chf_bcache) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_rayq +770, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713 | `make synth-unit UNIT=<unit>`, each run on its unit's branch |
 | Full-size design (full build, 256 rays, 64 KB), 2.5 ns, ASAP7 slow corner, after synthesis, hierarchy kept, default memory limit | not negative | +228 ps worst setup slack, 800,063 cells, 194,024 µm², 193 macros, on the tree before the staging bank, waiter and scheduler changes | `make synth` |
 | Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles, 204 s with three jobs | `make formal` |
-The Murphi models pass `make model` in 318 seconds with two threads.
+Both builds pass `make lint`, `make test` (207 passed, 0 failed) and
+`make elab`, and `make formal` passes its seven jobs. `.ci/run` took 16
+minutes on eight cores from a clean clone with an empty HOME. The Murphi
+models pass `make model` in 318 seconds with two threads.
 
 ## Known issues
 
