@@ -3,6 +3,7 @@ rtl/common/chf_ram_sp.sv
 rtl/common/chf_ram_1r1w.sv
 rtl/common/chf_fifo.sv
 rtl/common/chf_delay.sv
+rtl/common/chf_delay_masked.sv
 rtl/common/chf_min_tree.sv
 rtl/common/chf_min2_tree.sv
 rtl/common/chf_mul.sv

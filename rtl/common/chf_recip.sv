@@ -50,53 +50,15 @@ module chf_recip #(
   // Reciprocal
   // ==========================================================================
 
-  // The divisor delay leaves out the bits marked zero
-  localparam int unsigned KEPT = DEN_W - $countones(DEN_ZEROS);
-
-  if (KEPT < 1) begin : g_zeros_check
-    $error("chf_recip: every divisor bit is marked zero");
-  end
-
-  function automatic logic [KEPT-1:0] pack_divisor(logic [DEN_W-1:0] value);
-    logic        [KEPT-1:0] packed_bits;
-    int unsigned            position;
-    packed_bits = '0;
-    position    = 0;
-    for (int unsigned bit_index = 0; bit_index < DEN_W; bit_index++) begin
-      if (!DEN_ZEROS[bit_index]) begin
-        packed_bits[position] = value[bit_index];
-        position++;
-      end
-    end
-    return packed_bits;
-  endfunction
-
-  function automatic logic [DEN_W-1:0] unpack_divisor(logic [KEPT-1:0] packed_bits);
-    logic        [DEN_W-1:0] value;
-    int unsigned             position;
-    value    = '0;
-    position = 0;
-    for (int unsigned bit_index = 0; bit_index < DEN_W; bit_index++) begin
-      if (!DEN_ZEROS[bit_index]) begin
-        value[bit_index] = packed_bits[position];
-        position++;
-      end
-    end
-    return value;
-  endfunction
-
   logic             seed_valid;
   logic [     34:0] recip;
   logic [      4:0] shift;
   logic             zero;
   logic [DEN_W-1:0] divisor;
-  logic [ KEPT-1:0] divisor_entry;
-  logic [ KEPT-1:0] divisor_packed;
   logic [DEN_W-1:0] divisor_late;
   logic             divisor_valid;
 
-  assign divisor       = divisor_i & ~DEN_ZEROS;
-  assign divisor_entry = pack_divisor(divisor);
+  assign divisor = divisor_i & ~DEN_ZEROS;
 
   chf_recip_seed #(
       .DEN_W  (DEN_W),
@@ -112,19 +74,18 @@ module chf_recip #(
       .zero_o   (zero)
   );
 
-  chf_delay #(
-      .T      (logic [KEPT-1:0]),
-      .LATENCY(SEED_LATENCY)
+  chf_delay_masked #(
+      .T      (logic [DEN_W-1:0]),
+      .LATENCY(SEED_LATENCY),
+      .ZEROS  (DEN_ZEROS)
   ) u_divisor_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid_i),
-      .data_i (divisor_entry),
+      .data_i (divisor),
       .valid_o(divisor_valid),
-      .data_o (divisor_packed)
+      .data_o (divisor_late)
   );
-
-  assign divisor_late = unpack_divisor(divisor_packed);
 
   // ==========================================================================
   // Quotient

@@ -72,23 +72,14 @@ module chf_recip_quotient #(
   // Numerator
   // ==========================================================================
 
-  // Known zero bits are left out of the check side-band and put back after
-  // it. A constant bit carried through the delay would otherwise be
-  // removed by synthesis one stage per optimisation pass.
+  // Known zero bits of the numerator and divisor are left out of the check
+  // side-band.
   localparam logic [33:0] LOW_ZEROS = 34'(64'(NUM_ZEROS));
   localparam logic [31:0] DIVISOR_ZEROS = 32'(DEN_ZEROS) | ~32'((64'd1 << DEN_W) - 64'd1);
-  localparam int unsigned LOW_KEPT = 34 - $countones(LOW_ZEROS);
-  localparam int unsigned DIVISOR_KEPT = 32 - $countones(DIVISOR_ZEROS);
 
-  if (LOW_KEPT < 1 || DIVISOR_KEPT < 1) begin : g_zeros_check
+  if ($countones(LOW_ZEROS) == 34 || $countones(DIVISOR_ZEROS) == 32) begin : g_zeros_check
     $error("chf_recip_quotient: no numerator or divisor bit left to check");
   end
-
-  typedef struct packed {
-    logic                    saturate;
-    logic [LOW_KEPT-1:0]     numerator;
-    logic [DIVISOR_KEPT-1:0] divisor;
-  } check_side_t;
 
   typedef struct packed {
     logic        saturate;
@@ -96,93 +87,31 @@ module chf_recip_quotient #(
     logic [31:0] divisor;
   } check_t;
 
-  function automatic logic [LOW_KEPT-1:0] pack_low(logic [33:0] value);
-    logic        [LOW_KEPT-1:0] packed_bits;
-    int unsigned                position;
-    packed_bits = '0;
-    position    = 0;
-    for (int unsigned bit_index = 0; bit_index < 34; bit_index++) begin
-      if (!LOW_ZEROS[bit_index]) begin
-        packed_bits[position] = value[bit_index];
-        position++;
-      end
-    end
-    return packed_bits;
-  endfunction
+  localparam check_t CHECK_ZEROS = '{
+      saturate: 1'b0,
+      numerator: LOW_ZEROS,
+      divisor: DIVISOR_ZEROS
+  };
 
-  function automatic logic [33:0] unpack_low(logic [LOW_KEPT-1:0] packed_bits);
-    logic [33:0] value;
-    int unsigned position;
-    value    = '0;
-    position = 0;
-    for (int unsigned bit_index = 0; bit_index < 34; bit_index++) begin
-      if (!LOW_ZEROS[bit_index]) begin
-        value[bit_index] = packed_bits[position];
-        position++;
-      end
-    end
-    return value;
-  endfunction
-
-  function automatic logic [DIVISOR_KEPT-1:0] pack_divisor(logic [31:0] value);
-    logic        [DIVISOR_KEPT-1:0] packed_bits;
-    int unsigned                    position;
-    packed_bits = '0;
-    position    = 0;
-    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
-      if (!DIVISOR_ZEROS[bit_index]) begin
-        packed_bits[position] = value[bit_index];
-        position++;
-      end
-    end
-    return packed_bits;
-  endfunction
-
-  function automatic logic [31:0] unpack_divisor(logic [DIVISOR_KEPT-1:0] packed_bits);
-    logic [31:0] value;
-    int unsigned position;
-    value    = '0;
-    position = 0;
-    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
-      if (!DIVISOR_ZEROS[bit_index]) begin
-        value[bit_index] = packed_bits[position];
-        position++;
-      end
-    end
-    return value;
-  endfunction
-
-  function automatic check_t unpack_check(check_side_t side);
-    check_t check;
-    check.saturate  = side.saturate;
-    check.numerator = unpack_low(side.numerator);
-    check.divisor   = unpack_divisor(side.divisor);
-    return check;
-  endfunction
-
-  logic        [NUM_W-1:0] numerator_kept;
-  logic        [DEN_W-1:0] divisor_kept;
-  logic        [     63:0] numerator;
-  logic        [     31:0] divisor;
-  logic                    saturate;
-  logic        [     31:0] head_q;
-  logic        [     34:0] recip_q;
-  check_side_t             check_entry_q;
+  logic   [NUM_W-1:0] numerator_kept;
+  logic   [DEN_W-1:0] divisor_kept;
+  logic   [     63:0] numerator;
+  logic   [     31:0] divisor;
+  logic               saturate;
+  check_t             check_entry;
+  logic   [     31:0] head_q;
+  logic   [     34:0] recip_q;
 
   assign numerator_kept = numerator_i & ~NUM_ZEROS;
   assign divisor_kept   = divisor_i & ~DEN_ZEROS;
   assign numerator      = 64'(numerator_kept);
   assign divisor        = 32'(divisor_kept);
   assign saturate       = zero_i || ((numerator >> QUO_W) >= 64'(divisor));
+  assign check_entry    = '{saturate: saturate, numerator: numerator[33:0], divisor: divisor};
 
   always_ff @(posedge clk_i) begin
-    head_q <= 32'(numerator >> shift_i);
+    head_q  <= 32'(numerator >> shift_i);
     recip_q <= recip_i;
-    check_entry_q <= '{
-        saturate: saturate,
-        numerator: pack_low(numerator[33:0]),
-        divisor: pack_divisor(divisor)
-    };
   end
 
   // ==========================================================================
@@ -214,34 +143,35 @@ module chf_recip_quotient #(
   // Remainder and correction
   // ==========================================================================
 
-  check_side_t        check_late;
-  logic        [31:0] check_divisor;
-  logic               check_valid;
+  check_t        check_late;
+  logic   [31:0] check_divisor;
+  logic          check_valid;
 
-  chf_delay #(
-      .T      (check_side_t),
-      .LATENCY(ESTIMATE_LATENCY)
+  chf_delay_masked #(
+      .T      (check_t),
+      .LATENCY(ESTIMATE_STAGE),
+      .ZEROS  (CHECK_ZEROS)
   ) u_check_delay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(valid_q[0]),
-      .data_i (check_entry_q),
+      .valid_i(valid_i),
+      .data_i (check_entry),
       .valid_o(check_valid),
       .data_o (check_late)
   );
 
-  assign check_divisor = unpack_divisor(check_late.divisor);
+  assign check_divisor = check_late.divisor;
 
   // Low 34 bits of estimate * divisor
-  logic        [31:0] rem_00_q;
-  logic        [17:0] rem_01_q;
-  logic        [17:0] rem_10_q;
-  logic        [ 1:0] rem_11_q;
-  logic        [31:0] estimate_1_q;
-  logic        [31:0] estimate_plus_1_q;
-  logic        [31:0] estimate_plus_2_q;
-  check_side_t        check_1_late_q;
-  check_t             check_1_q;
+  logic   [31:0] rem_00_q;
+  logic   [17:0] rem_01_q;
+  logic   [17:0] rem_10_q;
+  logic   [ 1:0] rem_11_q;
+  logic   [31:0] estimate_1_q;
+  logic   [31:0] estimate_plus_1_q;
+  logic   [31:0] estimate_plus_2_q;
+  check_t        check_1_q;
+  logic          check_1_valid;
 
   always_ff @(posedge clk_i) begin
     rem_00_q          <= estimate_q[15:0] * check_divisor[15:0];
@@ -251,10 +181,20 @@ module chf_recip_quotient #(
     estimate_1_q      <= estimate_q;
     estimate_plus_1_q <= estimate_q + 32'd1;
     estimate_plus_2_q <= estimate_q + 32'd2;
-    check_1_late_q    <= check_late;
   end
 
-  assign check_1_q = unpack_check(check_1_late_q);
+  chf_delay_masked #(
+      .T      (check_t),
+      .LATENCY(1),
+      .ZEROS  (CHECK_ZEROS)
+  ) u_check_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(check_valid),
+      .data_i (check_late),
+      .valid_o(check_1_valid),
+      .data_o (check_1_q)
+  );
 
   // remainder - D and remainder - 2D, mod 2^34, signed. Each is one sum of
   // the partial products, so the remainder never goes through a carry chain
@@ -298,7 +238,8 @@ module chf_recip_quotient #(
 
   a_estimate_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      product_valid == valid_q[ESTIMATE_STAGE-1] && check_valid == product_valid)
+      product_valid == valid_q[ESTIMATE_STAGE-1] && check_valid == product_valid &&
+      check_1_valid == valid_q[CHECK_STAGE-1])
   else $error("chf_recip_quotient: estimate and side-band out of step");
 
   // The estimate is never above the quotient and at most two below it
