@@ -23,6 +23,7 @@ rtl/chf_bcache/chf_bcache_pkg.sv
 rtl/chf_bcache/chf_bcache.sv
 rtl/chf_bcache/chf_bcache_banks.sv
 rtl/chf_bcache/chf_bcache_brick.sv
+rtl/chf_bcache/chf_bcache_compare.sv
 rtl/chf_bcache/chf_bcache_fill.sv
 rtl/chf_bcache/chf_bcache_first.sv
 rtl/chf_bcache/chf_bcache_ind.sv

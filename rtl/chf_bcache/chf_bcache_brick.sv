@@ -102,16 +102,14 @@ module chf_bcache_brick
   // Lookup stage
   // ==========================================================================
 
-  logic [LANES-1:0]                       need_brick;
-  logic [LANES-1:0][LANES-1:0]            slot_equal;
-  logic [LANES-1:0][BANKS-1:0][ROW_W-1:0] row_brick;
-  logic [LANES-1:0][BANKS-1:0][ROW_W-1:0] position_brick;
-  logic [LANES-1:0]                       tag_hit;
-  logic [LANES-1:0][WAY_W-1:0]            tag_way;
-  logic [LANES-1:0]                       tag_error;
-  logic [LANES-1:0]                       tag_bypass;
-  logic                                   victim_found;
-  logic [WAY_W-1:0]                       victim_way;
+  logic        [ LANES-1:0]                       need_brick;
+  logic        [ LANES-1:0][BANKS-1:0][ROW_W-1:0] row_brick;
+  logic        [ LANES-1:0][BANKS-1:0][ROW_W-1:0] position_brick;
+  logic        [ LANES-1:0]                       tag_bypass;
+  logic        [LANE_W-1:0]                       request_lane;
+  atlas_slot_t                                    request_slot;
+  logic                                           victim_found;
+  logic        [ WAY_W-1:0]                       victim_way;
 
   // Upper two bits of the footprint coordinate with the given parity
   function automatic logic [2:1] footprint_half(logic [2:0] coordinate, logic parity);
@@ -121,9 +119,6 @@ module chf_bcache_brick
   for (genvar l = 0; l < LANES; l++) begin : g_lookup
     assign need_brick[l] = brick_valid_i && status_i[l].state == STATE_BRICK;
     assign key_o[l]      = slot_i[l];
-    for (genvar k = 0; k < LANES; k++) begin : g_equal
-      assign slot_equal[l][k] = slot_i[l] == slot_i[k];
-    end
 
     // Footprint sample of each parity bank, and its row and position
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -161,40 +156,39 @@ module chf_bcache_brick
         BRICK_OFFSET_W'(0)
       };
     end
-    s6_need     <= need_brick;
-    s6_hit      <= tag_hit;
-    s6_error    <= tag_error;
-    s6_way      <= tag_way;
-    s6_match    <= mshr_match_i;
-    s6_index    <= mshr_index_i;
-    s6_slot     <= slot_i;
-    s6_equal    <= slot_equal;
     s6_row      <= row_brick;
     s6_position <= position_brick;
     s6_status   <= status_i;
   end
 
-  chf_bcache_tags #(
+  chf_bcache_compare #(
+      .CFG  (CFG),
       .SETS (SETS),
       .WAYS (WAYS),
       .KEY_W(ATLAS_SLOT_W),
-      .PORTS(LANES),
       .RANGE(1'b0)
-  ) u_tags (
+  ) u_compare (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .lookup_key_i   (key_o),
-      .lookup_hit_o   (tag_hit),
-      .lookup_way_o   (tag_way),
-      .lookup_error_o (tag_error),
-      .lookup_bypass_o(tag_bypass),
-      .victim_set_i   (request_key_o[SET_W-1:0]),
-      .victim_held_i  (held_i),
+      .need_i         (need_brick),
+      .key_i          (key_o),
+      .mshr_match_i   (mshr_match_i),
+      .mshr_index_i   (mshr_index_i),
+      .bypass_o       (tag_bypass),
+      .need_o         (s6_need),
+      .hit_o          (s6_hit),
+      .error_o        (s6_error),
+      .way_o          (s6_way),
+      .match_o        (s6_match),
+      .index_o        (s6_index),
+      .key_o          (s6_slot),
+      .equal_o        (s6_equal),
+      .request_lane_i (request_lane),
+      .request_key_o  (request_slot),
+      .held_i         (held_i),
       .victim_found_o (victim_found),
       .victim_way_o   (victim_way),
-      .clear_i        (grant_i),
-      .clear_set_i    (request_key_o[SET_W-1:0]),
-      .clear_way_i    (victim_way),
+      .grant_i        (grant_i),
       .install_i      (install_i),
       .install_key_i  (install_key_i),
       .install_way_i  (install_way_i),
@@ -204,8 +198,8 @@ module chf_bcache_brick
       .range_i        (1'b0),
       .range_low_i    ('0),
       .range_high_i   ('0),
-      .valid_o        (tag_valid_o),
-      .tag_o          (tag_key_o)
+      .tag_valid_o    (tag_valid_o),
+      .tag_key_o      (tag_key_o)
   );
 
   // Copy token report
@@ -227,15 +221,14 @@ module chf_bcache_brick
   // Allocation and bank stage
   // ==========================================================================
 
-  logic    [ LANES-1:0]            need_alloc_brick;
-  logic    [ LANES-1:0]            bank_read;
-  logic    [ LANES-1:0]            bank_served;
-  logic    [ LANES-1:0][SET_W-1:0] bank_set;
-  logic    [LANE_W-1:0]            request_lane;
-  logic    [ LANES-1:0]            park_brick;
-  logic    [ LANES-1:0]            miss_brick;
-  status_t [ LANES-1:0]            status_bank;
-  logic                            status_out_valid;
+  logic    [LANES-1:0]            need_alloc_brick;
+  logic    [LANES-1:0]            bank_read;
+  logic    [LANES-1:0]            bank_served;
+  logic    [LANES-1:0][SET_W-1:0] bank_set;
+  logic    [LANES-1:0]            park_brick;
+  logic    [LANES-1:0]            miss_brick;
+  status_t [LANES-1:0]            status_bank;
+  logic                           status_out_valid;
 
   for (genvar l = 0; l < LANES; l++) begin : g_bank_stage
     assign need_alloc_brick[l] = bank_valid_i && s6_need[l];
@@ -276,7 +269,7 @@ module chf_bcache_brick
       .miss_o        (miss_brick)
   );
 
-  assign request_key_o   = LINE_W'(s6_slot[request_lane]);
+  assign request_key_o   = LINE_W'(request_slot);
   assign request_way_o   = ENTRY_WAY_W'(victim_way);
   assign request_found_o = victim_found;
   assign request_addr_o  = s6_addr[request_lane];

@@ -118,21 +118,15 @@ module chf_bcache_ind
   // Lookup stage
   // ==========================================================================
 
-  logic [    LANES-1:0]                need_ind;
-  logic [    LANES-1:0][    LANES-1:0] line_equal;
-  logic [    LANES-1:0]                tag_hit;
-  logic [    LANES-1:0][IND_WAY_W-1:0] tag_way;
-  logic [    LANES-1:0]                tag_error;
-  logic [    LANES-1:0]                tag_bypass;
-  logic                                victim_found;
-  logic [IND_WAY_W-1:0]                victim_way;
+  logic [    LANES-1:0] need_ind;
+  logic [    LANES-1:0] tag_bypass;
+  logic [   LANE_W-1:0] request_lane;
+  logic                 victim_found;
+  logic [IND_WAY_W-1:0] victim_way;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lookup
     assign need_ind[l] = lookup_valid_i && need_lookup[l];
     assign key_o[l]    = line_lookup[l];
-    for (genvar k = 0; k < LANES; k++) begin : g_equal
-      assign line_equal[l][k] = line_lookup[l] == line_lookup[k];
-    end
   end
 
   assign range_apply_o = lookup_valid_i && range_q;
@@ -149,38 +143,37 @@ module chf_bcache_ind
   logic [LANES-1:0][ENTRIES_W-1:0] s2_entry;
 
   always_ff @(posedge clk_i) begin
-    s2_need  <= need_ind;
-    s2_hit   <= tag_hit;
-    s2_error <= tag_error;
-    s2_way   <= tag_way;
-    s2_match <= mshr_match_i;
-    s2_index <= mshr_index_i;
-    s2_key   <= line_lookup;
-    s2_equal <= line_equal;
     s2_entry <= entry_lookup;
   end
 
-  chf_bcache_tags #(
+  chf_bcache_compare #(
+      .CFG  (CFG),
       .SETS (IND_SETS),
       .WAYS (IND_WAYS),
       .KEY_W(LINE_W),
-      .PORTS(LANES),
       .RANGE(1'b1)
-  ) u_tags (
+  ) u_compare (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .lookup_key_i   (key_o),
-      .lookup_hit_o   (tag_hit),
-      .lookup_way_o   (tag_way),
-      .lookup_error_o (tag_error),
-      .lookup_bypass_o(tag_bypass),
-      .victim_set_i   (request_key_o[IND_SET_W-1:0]),
-      .victim_held_i  (held_i),
+      .need_i         (need_ind),
+      .key_i          (line_lookup),
+      .mshr_match_i   (mshr_match_i),
+      .mshr_index_i   (mshr_index_i),
+      .bypass_o       (tag_bypass),
+      .need_o         (s2_need),
+      .hit_o          (s2_hit),
+      .error_o        (s2_error),
+      .way_o          (s2_way),
+      .match_o        (s2_match),
+      .index_o        (s2_index),
+      .key_o          (s2_key),
+      .equal_o        (s2_equal),
+      .request_lane_i (request_lane),
+      .request_key_o  (request_key_o),
+      .held_i         (held_i),
       .victim_found_o (victim_found),
       .victim_way_o   (victim_way),
-      .clear_i        (grant_i),
-      .clear_set_i    (request_key_o[IND_SET_W-1:0]),
-      .clear_way_i    (victim_way),
+      .grant_i        (grant_i),
       .install_i      (install_i),
       .install_key_i  (install_key_i),
       .install_way_i  (install_way_i),
@@ -190,24 +183,23 @@ module chf_bcache_ind
       .range_i        (range_apply_o),
       .range_low_i    (range_low_o),
       .range_high_i   (range_high_o),
-      .valid_o        (tag_valid_o),
-      .tag_o          (tag_key_o)
+      .tag_valid_o    (tag_valid_o),
+      .tag_key_o      (tag_key_o)
   );
 
   // ==========================================================================
   // Allocation and line read stage
   // ==========================================================================
 
-  logic       [ LANES-1:0]                 need_alloc_ind;
-  logic       [ LANES-1:0]                 line_read;
-  logic       [ LANES-1:0][IND_ADDR_W-1:0] line_read_addr;
-  logic       [ LANES-1:0][    DATA_W-1:0] line_data;
-  logic       [LANE_W-1:0]                 request_lane;
-  logic       [ LANES-1:0]                 park_ind;
-  logic       [ LANES-1:0]                 miss_ind;
-  line_wait_t                              line_wait_early;
-  line_wait_t                              line_wait_late;
-  logic                                    line_wait_valid;
+  logic       [LANES-1:0]                 need_alloc_ind;
+  logic       [LANES-1:0]                 line_read;
+  logic       [LANES-1:0][IND_ADDR_W-1:0] line_read_addr;
+  logic       [LANES-1:0][    DATA_W-1:0] line_data;
+  logic       [LANES-1:0]                 park_ind;
+  logic       [LANES-1:0]                 miss_ind;
+  line_wait_t                             line_wait_early;
+  line_wait_t                             line_wait_late;
+  logic                                   line_wait_valid;
 
   for (genvar l = 0; l < LANES; l++) begin : g_read
     assign need_alloc_ind[l] = read_valid_i && s2_need[l];
@@ -248,10 +240,9 @@ module chf_bcache_ind
       .miss_o        (miss_ind)
   );
 
-  assign request_key_o   = s2_key[request_lane];
   assign request_way_o   = ENTRY_WAY_W'(victim_way);
   assign request_found_o = victim_found;
-  assign request_addr_o  = {s2_key[request_lane], OFFSET_W'(0)};
+  assign request_addr_o  = {request_key_o, OFFSET_W'(0)};
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
