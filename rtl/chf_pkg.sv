@@ -141,13 +141,6 @@ package chf_pkg;
     return (n + (1 << level) - 1) >> level;
   endfunction
 
-  function automatic int unsigned tree_level_count(int unsigned n);
-    int unsigned levels;
-    levels = 0;
-    while (tree_level_size(n, levels) > 1) levels++;
-    return levels;
-  endfunction
-
   // First node of a level when the levels are stored one after another
   function automatic int unsigned tree_level_offset(int unsigned n, int unsigned level);
     int unsigned offset;

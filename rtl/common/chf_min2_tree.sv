@@ -3,8 +3,9 @@
 // ============================================================================
 
 module chf_min2_tree #(
-    parameter int unsigned N     = 8,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned N      = 8,
+    parameter int unsigned WIDTH  = 32,
+    parameter bit          SECOND = 1'b1
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -19,16 +20,12 @@ module chf_min2_tree #(
   // Tree shape
   // ==========================================================================
 
-  // Shape shared with every min tree, from the package
-  localparam int unsigned LATENCY = chf_pkg::tree_level_count(N);
+  localparam int unsigned LATENCY = chf_pkg::tree_latency(N);
   localparam int unsigned NODES = chf_pkg::tree_level_offset(N, LATENCY + 1);
 
-  // A lone input has no second value, so it is paired with the largest one
+  // A lone input has no second value, so it is paired with the largest one.
+  // Without SECOND no second value is built and second_o is held at LARGEST.
   localparam logic signed [WIDTH-1:0] LARGEST = {1'b0, {(WIDTH - 1) {1'b1}}};
-
-  if (LATENCY != chf_pkg::tree_latency(N)) begin : g_latency_check
-    $error("chf_min2_tree latency %0d differs from tree_latency(%0d)", LATENCY, N);
-  end
 
   if (N < 1) begin : g_size_check
     $error("chf_min2_tree needs at least one input");
@@ -57,8 +54,15 @@ module chf_min2_tree #(
 
     if (ODD != 0) begin : g_pass
       always_ff @(posedge clk_i) begin
-        node_min[OUT_BASE]    <= node_min[IN_BASE];
-        node_second[OUT_BASE] <= node_second[IN_BASE];
+        node_min[OUT_BASE] <= node_min[IN_BASE];
+      end
+
+      if (SECOND) begin : g_second
+        always_ff @(posedge clk_i) begin
+          node_second[OUT_BASE] <= node_second[IN_BASE];
+        end
+      end else begin : g_no_second
+        assign node_second[OUT_BASE] = LARGEST;
       end
     end
 
@@ -67,23 +71,31 @@ module chf_min2_tree #(
       localparam int unsigned B = A + 1;
       localparam int unsigned OUT = OUT_BASE + ODD + p;
 
-      // Three compares in parallel, then a two-level mux
       logic a_first;
-      logic a_second_below_b;
-      logic b_second_below_a;
 
-      assign a_first          = node_min[A] <= node_min[B];
-      assign a_second_below_b = node_second[A] <= node_min[B];
-      assign b_second_below_a = node_second[B] <= node_min[A];
+      assign a_first = node_min[A] <= node_min[B];
 
       always_ff @(posedge clk_i) begin
-        if (a_first) begin
-          node_min[OUT]    <= node_min[A];
-          node_second[OUT] <= a_second_below_b ? node_second[A] : node_min[B];
-        end else begin
-          node_min[OUT]    <= node_min[B];
-          node_second[OUT] <= b_second_below_a ? node_second[B] : node_min[A];
+        node_min[OUT] <= a_first ? node_min[A] : node_min[B];
+      end
+
+      // Three compares in parallel, then a two-level mux
+      if (SECOND) begin : g_second
+        logic a_second_below_b;
+        logic b_second_below_a;
+
+        assign a_second_below_b = node_second[A] <= node_min[B];
+        assign b_second_below_a = node_second[B] <= node_min[A];
+
+        always_ff @(posedge clk_i) begin
+          if (a_first) begin
+            node_second[OUT] <= a_second_below_b ? node_second[A] : node_min[B];
+          end else begin
+            node_second[OUT] <= b_second_below_a ? node_second[B] : node_min[A];
+          end
         end
+      end else begin : g_no_second
+        assign node_second[OUT] = LARGEST;
       end
     end
 
@@ -99,6 +111,11 @@ module chf_min2_tree #(
   assign valid_o  = valid_q[LATENCY];
   assign min_o    = node_min[NODES-1];
   assign second_o = node_second[NODES-1];
+
+  if (LATENCY == 0) begin : g_wire
+    logic unused_clock;
+    assign unused_clock = clk_i ^ rst_ni;
+  end
 
   // ==========================================================================
   // Assertions
