@@ -8,6 +8,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -127,6 +128,30 @@ def apply(mutant, tree):
 # Build and run
 # ============================================================================
 
+def run_group(command, log, timeout, cwd=None, env=None, append=False):
+    """Exit code of the command, or None when its process group was killed on a time-out."""
+    with log.open("a" if append else "w") as out:
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=out,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return None
+        finally:
+            # Make, the compiler and eqy's solvers run below the leader, so the whole
+            # group is killed, not only the process that was started
+            if process.returncode is None:
+                kill_group(process)
+
+
+def kill_group(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+    process.wait()
+
+
 def bench(test):
     name, *plusargs = test.split()
     kind, _, name = name.partition("/")
@@ -137,23 +162,54 @@ def bench(test):
     raise SystemExit(f"unknown test '{test}'")
 
 
-def build(tree, test):
+def keep_unchanged(objects, reference):
+    """Give every generated file equal to the reference build its old time stamp."""
+    kept = 0
+    for path in objects.iterdir():
+        original = reference / path.name
+        if not path.is_file() or not original.is_file():
+            continue
+        mtime = original.stat().st_mtime_ns
+        if path.stat().st_mtime_ns == mtime:
+            continue
+        if path.read_bytes() == original.read_bytes():
+            os.utime(path, ns=(path.stat().st_atime_ns, mtime))
+            kept += 1
+    return kept
+
+
+def build(tree, test, reference=None):
+    """Verilates the bench in the tree and compiles it, reusing the objects of a
+    reference build of the same bench where the generated C++ is unchanged."""
     top, files, _ = bench(test)
+    objects = tree / f"obj_{top}"
     log = tree / "compile.log"
-    command = [
-        "verilator", "--binary", "--timing", "--assert",
+    shutil.rmtree(objects, ignore_errors=True)
+    if reference is not None:
+        shutil.copytree(reference, objects, symlinks=True)
+    verilate = [
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--no-skip-identical",
         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
         "-CFLAGS", "-O1", "-j", "1",
-        "--Mdir", f"obj_{top}", "--top-module", top, "-o", top,
+        "--Mdir", objects.name, "--top-module", top, "-o", top,
         "-f", "rtl/chf_full.f", "-f", str(files),
     ]
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(command, cwd=tree, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=COMPILE_TIMEOUT)
-    except subprocess.TimeoutExpired:
+    status = run_group(verilate, log, COMPILE_TIMEOUT, cwd=tree)
+    if status is None:
         return "compile time-out"
-    if result.returncode != 0:
+    if status != 0:
+        return f"build error, see {log}"
+
+    # Make then compiles only the C++ files that the fault changed
+    if reference is not None:
+        kept = keep_unchanged(objects, reference)
+        with log.open("a") as out:
+            out.write(f"mutants.py: {kept} generated files equal to {reference}\n")
+    status = run_group(["make", "-C", objects.name, "-f", f"V{top}.mk", "-j", "1"], log,
+                       COMPILE_TIMEOUT, cwd=tree, append=True)
+    if status is None:
+        return "compile time-out"
+    if status != 0:
         return f"build error, see {log}"
     return None
 
@@ -163,26 +219,23 @@ def run(tree, test, seed, timeout):
     log = tree / f"run_{re.sub(r'[^A-Za-z0-9]+', '_', test)}_seed{seed}.log"
     command = [str(Path(f"obj_{top}") / top), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}", f"+seed={seed}", *plusargs]
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(command, cwd=tree, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-    except subprocess.TimeoutExpired:
+    status = run_group(command, log, timeout, cwd=tree)
+    if status is None:
         return "error", f"wall-clock time-out after {timeout} s"
     lines = log.read_text(errors="replace").splitlines()
     failures = [line.strip() for line in lines if any(mark in line for mark in KILL_MARKERS)]
     passed = any(line.strip() == "TEST PASSED" for line in lines)
 
     # A crash or a settling failure of the model is no kill
-    if result.returncode < 0:
-        return "error", f"signal {-result.returncode}, see {log}"
+    if status < 0:
+        return "error", f"signal {-status}, see {log}"
     if any("converge" in line for line in failures):
         return "error", f"model did not converge, see {log}"
     if failures:
         return "killed", failures[0][:100]
-    if result.returncode == 0 and passed:
+    if status == 0 and passed:
         return "passed", "TEST PASSED"
-    return "error", f"exit code {result.returncode} without a failing check, see {log}"
+    return "error", f"exit code {status} without a failing check, see {log}"
 
 
 def copy_sources(tree):
@@ -192,7 +245,7 @@ def copy_sources(tree):
         shutil.copytree(folder, tree / folder)
 
 
-def run_mutant(mutant, timeout):
+def run_mutant(mutant, reference, timeout):
     tree = WORK / mutant["id"]
     copy_sources(tree)
     problem = apply(mutant, tree)
@@ -200,20 +253,22 @@ def run_mutant(mutant, timeout):
         return "error", problem
     if mutant["result"] == "equivalent":
         return equivalence(mutant, tree)
-    problem = build(tree, mutant["test"])
+    problem = build(tree, mutant["test"], reference)
     if problem:
         return "error", problem
-    return run(tree, mutant["test"], mutant["seed"], timeout)
+    outcome = run(tree, mutant["test"], mutant["seed"], timeout)
+
+    # A killed mutant's objects are of no further use and take much space
+    if outcome[0] == "killed":
+        shutil.rmtree(tree / f"obj_{bench(mutant['test'])[0]}", ignore_errors=True)
+    return outcome
 
 
-def run_baseline(top, runs, timeout):
-    """Build one bench on the unmutated sources and run each test and seed on it."""
+def build_baseline(top, test):
+    """Builds one bench on the unmutated sources."""
     tree = WORK / "base" / top
     copy_sources(tree)
-    problem = build(tree, runs[0][0])
-    if problem:
-        return [("error", problem)] * len(runs)
-    return [run(tree, test, seed, timeout) for test, seed in runs]
+    return tree, build(tree, test)
 
 
 # ============================================================================
@@ -253,15 +308,12 @@ def equivalence(mutant, tree):
     config = tree / "equivalence.eqy"
     config.write_text("\n".join([*sections, "[strategy sat]", "use sat", "depth 5", ""]))
     log = tree / "equivalence.log"
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(["eqy", "-j", "1", "-f", "equivalence.eqy"], cwd=tree, stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=COMPILE_TIMEOUT,
-                                    env={**os.environ, "TMPDIR": "/tmp"})
-    except subprocess.TimeoutExpired:
+    status = run_group(["eqy", "-j", "1", "-f", "equivalence.eqy"], log, COMPILE_TIMEOUT,
+                       cwd=tree, env={**os.environ, "TMPDIR": "/tmp"})
+    if status is None:
         return "error", "eqy time-out"
     text = log.read_text(errors="replace")
-    if result.returncode == 0 and "Successfully proved designs equivalent" in text:
+    if status == 0 and "Successfully proved designs equivalent" in text:
         return "equivalent", "eqy proved the mutant equal to the original"
     return "error", f"eqy did not prove equivalence, see {log}"
 
@@ -295,37 +347,64 @@ def main():
 
     # Every killing test passes first on the unmutated sources
     checked = [mutant for mutant in mutants if not mutant["result"].startswith("waived")]
+    proofs = [mutant for mutant in checked if mutant["result"] == "equivalent"]
     benches = {}
     for mutant in checked:
-        if mutant["result"] == "equivalent":
-            continue
-        runs = benches.setdefault(bench(mutant["test"])[0], [])
-        if (mutant["test"], mutant["seed"]) not in runs:
-            runs.append((mutant["test"], mutant["seed"]))
+        if mutant["result"] != "equivalent":
+            benches.setdefault(bench(mutant["test"])[0], []).append(mutant)
     failed = 0
+
+    def report(mutant, outcome, detail):
+        nonlocal failed
+        label = f"{mutant['id']} {mutant['file']} {mutant['test']} seed {mutant['seed']}"
+        if outcome == "killed" or outcome == mutant["result"] == "equivalent":
+            print(f"{outcome.upper()} {label}: {detail}", flush=True)
+        else:
+            failed += 1
+            name = "SURVIVED" if outcome == "passed" else "ERROR"
+            print(f"{name} {label}: {detail}", flush=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = {top: pool.submit(run_baseline, top, runs, args.timeout)
-                 for top, runs in sorted(benches.items())}
-        # Proofs and top-level builds are the longest, so they start first
-        slow = sorted(checked, key=lambda mutant: not mutant["test"].startswith(("eqy", "top/")))
-        futures = {mutant["id"]: pool.submit(run_mutant, mutant, args.timeout) for mutant in slow}
-        runs = [(mutant, futures[mutant["id"]]) for mutant in checked]
-        for top, future in bases.items():
-            for (test, seed), (outcome, detail) in zip(benches[top], future.result()):
-                if outcome != "passed":
-                    failed += 1
-                    print(f"FAIL baseline {test} seed {seed}: {outcome}, {detail}", flush=True)
+        # Proofs and the top-level bench take longest, so they start first, and the
+        # mutants of a bench follow once its unmutated build can be reused
+        pending = {pool.submit(run_mutant, mutant, None, args.timeout): ("mutant", mutant)
+                   for mutant in proofs}
+        order = sorted(benches, key=lambda top: (top != "tb_chf_top", -len(benches[top])))
+        for top in order:
+            pending[pool.submit(build_baseline, top, benches[top][0]["test"])] = ("build", top)
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = pending.pop(future)
+                if kind == "build":
+                    tree, problem = future.result()
+                    reference = None if problem else tree / f"obj_{item}"
+                    runs = []
+                    for mutant in benches[item]:
+                        if (mutant["test"], mutant["seed"]) not in runs:
+                            runs.append((mutant["test"], mutant["seed"]))
+                    for test, seed in runs:
+                        if problem:
+                            work = concurrent.futures.Future()
+                            work.set_result(("error", problem))
+                        else:
+                            work = pool.submit(run, tree, test, seed, args.timeout)
+                        pending[work] = ("base", (test, seed))
+                    for mutant in benches[item]:
+                        pending[pool.submit(run_mutant, mutant, reference,
+                                            args.timeout)] = ("mutant", mutant)
+                elif kind == "base":
+                    outcome, detail = future.result()
+                    test, seed = item
+                    if outcome != "passed":
+                        failed += 1
+                        print(f"FAIL baseline {test} seed {seed}: {outcome}, {detail}",
+                              flush=True)
+                    else:
+                        print(f"PASS baseline {test} seed {seed}", flush=True)
                 else:
-                    print(f"PASS baseline {test} seed {seed}", flush=True)
-        for mutant, future in runs:
-            outcome, detail = future.result()
-            label = f"{mutant['id']} {mutant['file']} {mutant['test']} seed {mutant['seed']}"
-            if outcome == "killed" or outcome == mutant["result"] == "equivalent":
-                print(f"{outcome.upper()} {label}: {detail}", flush=True)
-            else:
-                failed += 1
-                name = "SURVIVED" if outcome == "passed" else "ERROR"
-                print(f"{name} {label}: {detail}", flush=True)
+                    report(item, *future.result())
     for mutant in waived:
         print(f"WAIVED {mutant['id']} {mutant['file']}: {mutant['result']}")
 

@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import os
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -13,9 +14,35 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path("build")
 TOP_BUILDS = ["full", "stripped"]
-COMPILE_TIMEOUT = 1800
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 coverage = False
+compile_timeout = 1800
+
+
+def run_group(command, timeout, out=None):
+    """Runs a command as the leader of its own process group. Returns the exit code, or
+    None when the group was killed on a time-out, and stdout and stderr when out is not
+    given."""
+    process = subprocess.Popen(command, stdout=out or subprocess.PIPE,
+                               stderr=subprocess.STDOUT if out else subprocess.PIPE,
+                               text=True, start_new_session=True)
+    timed_out = False
+    try:
+        output, errors = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        timed_out = True
+    finally:
+        # Verilator's make, the compiler and a testbench's helpers run below the leader,
+        # so the whole group is killed, not only the process that was started
+        if timed_out or process.returncode is None:
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+            process.communicate()
+    if timed_out:
+        return None, "", ""
+    return process.returncode, output or "", errors or ""
 
 
 def read_list(path, default):
@@ -51,13 +78,11 @@ def compile_bench(name, build, files, top, jobs):
     ]
     if coverage:
         command += COVERAGE_FLAGS
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=COMPILE_TIMEOUT)
-    except subprocess.TimeoutExpired:
+    with log.open("w") as out:
+        status, _, _ = run_group(command, compile_timeout, out)
+    if status is None:
         return None, "compile time-out"
-    if result.returncode != 0:
+    if status != 0:
         return None, f"compile failed, see {log}"
     return mdir / top, None
 
@@ -73,15 +98,13 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
         ]
         if coverage:
             command.append(f"+verilator+coverage+file+{log.with_suffix('.dat')}")
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-    except subprocess.TimeoutExpired:
+    with log.open("w") as out:
+        status, _, _ = run_group(command, timeout, out)
+    if status is None:
         return f"time-out after {timeout} s"
     lines = log.read_text(errors="replace").splitlines()
-    if result.returncode != 0:
-        return f"exit code {result.returncode}"
+    if status != 0:
+        return f"exit code {status}"
     for marker in ("TEST FAILED", "%Error", "%Fatal"):
         if any(marker in line for line in lines):
             return f"output contains {marker}"
@@ -89,18 +112,16 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
         return "no TEST PASSED line"
     if post:
         # A check that reads the run's output files, such as a result dump
-        try:
-            result = subprocess.run(["bash", "-c", post], capture_output=True, text=True,
-                                    timeout=timeout)
-        except subprocess.TimeoutExpired:
+        status, output, errors = run_group(["bash", "-c", post], timeout)
+        if status is None:
             return "post check time-out"
         with log.open("a") as out:
-            out.write(result.stdout + result.stderr)
-        lines = result.stdout.splitlines()
+            out.write(output + errors)
+        lines = output.splitlines()
         for line in lines:
             if line.startswith(("METRIC", "TARGET")):
                 print(line, flush=True)
-        if result.returncode != 0 or "TEST PASSED" not in [line.strip() for line in lines]:
+        if status != 0 or "TEST PASSED" not in [line.strip() for line in lines]:
             return "post check failed"
     return None
 
@@ -208,6 +229,7 @@ def execute(plan, jobs, timeout):
 
 
 def main():
+    global BUILD, compile_timeout, coverage
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", help="run one unit test directory")
     parser.add_argument("--top", help="run one top-level test")
@@ -218,12 +240,13 @@ def main():
     parser.add_argument("--plusargs", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--compile-timeout", type=int, default=compile_timeout)
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage into build/cov")
     args = parser.parse_args()
     os.chdir(ROOT)
+    compile_timeout = args.compile_timeout
     if args.coverage:
-        global BUILD, coverage
         BUILD = Path("build") / "cov"
         coverage = True
 
