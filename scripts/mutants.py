@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -128,11 +129,20 @@ def apply(mutant, tree):
 # Build and run
 # ============================================================================
 
+LIVE = {}
+LIVE_LOCK = threading.Lock()
+stopping = False
+
+
 def run_group(command, log, timeout, cwd=None, env=None, append=False):
     """Exit code of the command, or None when its process group was killed on a time-out."""
     with log.open("a" if append else "w") as out:
-        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=out,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+        with LIVE_LOCK:
+            if stopping:
+                return None
+            process = subprocess.Popen(command, cwd=cwd, env=env, stdout=out,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            LIVE[process.pid] = process
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -142,6 +152,9 @@ def run_group(command, log, timeout, cwd=None, env=None, append=False):
             # group is killed, not only the process that was started
             if process.returncode is None:
                 kill_group(process)
+                process.wait()
+            with LIVE_LOCK:
+                LIVE.pop(process.pid, None)
 
 
 def kill_group(process):
@@ -149,7 +162,18 @@ def kill_group(process):
         os.killpg(process.pid, signal.SIGKILL)
     except ProcessLookupError:
         pass
-    process.wait()
+
+
+def interrupt(number, frame):
+    """Every run sits in a session of its own and misses the terminal's signals, so
+    the groups still running are killed before the script exits."""
+    global stopping
+    with LIVE_LOCK:
+        stopping = True
+        for process in LIVE.values():
+            kill_group(process)
+    print(f"stopped by signal {number}, every running process group killed", flush=True)
+    os._exit(128 + number)
 
 
 def bench(test):
@@ -330,6 +354,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=300)
     args = parser.parse_args()
     os.chdir(ROOT)
+    signal.signal(signal.SIGINT, interrupt)
+    signal.signal(signal.SIGTERM, interrupt)
 
     if args.pool:
         write_pool(Path(args.pool))
