@@ -1061,26 +1061,40 @@ The script copies ``rtl/`` and ``dv/`` under ``build/mutants/<id>``, replaces
 the old text by the new text and builds the killing bench with
 ``-CFLAGS -O1``. The old text must match exactly one whole line of its
 file, so an edit of that line makes the check fail rather than skip it.
-Every bench is first built and run on the unmutated sources with the same
-seed, and it must pass there.
+
+Every bench is first built once on the unmutated sources, and each killing
+test and seed must pass there. A mutant's tree starts from a copy of that
+build's objects. After Verilator has run on the mutated sources, every
+generated file equal to its unmutated version gets back its old time stamp,
+so make compiles only the files that the fault changed. The generated files
+are not grouped into larger compile units (``--output-groups 0``), because
+a group is rebuilt when any one of its files changes. A fault that changes
+a class header still rebuilds every file that includes it, which is most of
+the top-level bench for M24.
+
+The eqy proof and the top-level bench start first, and the mutants of a
+bench are queued as soon as its unmutated build is done. ``--jobs`` sets the
+number of builds and runs side by side, each with one compile job. Every
+build, run and proof is started in a process group of its own. The group is
+killed on a time-out and when the script is stopped, so no compiler or
+solver is left running.
 
 A mutant is killed when the run prints a failing check, a failed assertion
 or the cycle watchdog of the bench. A build error, a wall-clock time-out of
-``MUTANT_TIMEOUT`` seconds (300 by default), a crash and a model that does
-not settle are failures of the target, not kills. The target passes when
-every mutant is killed, or at most two are waived, each with its reason in
-the result column.
+``MUTANT_TIMEOUT`` seconds (300 by default), a compile time-out of 1,800
+seconds, a crash and a model that does not settle are failures of the
+target, not kills. The target passes when every mutant is killed or proved
+equivalent, with at most two waived, each with its reason in the result
+column. ``scripts/mutants.py --only M04,M24`` runs the listed mutants with
+their baselines.
 
 12.3 Results
 ------------
 
-These results were taken on the tree on which the table was drawn, before
-the scheduler, cache, register file and lane-table changes were merged. The
-line of M23 then left the RTL, and M23 was drawn again from the data pool of
-the merged tree (the command is in the table's header). Its kill has not yet
-been run, and no mutant has yet been run on the merged tree. Every mutant
-except M24 and M29 is killed on a unit bench. The following table counts
-the mutants by killing test, with M23 counted at its new test.
+``make mutants JOBS=2`` was run on the merged tree with the table as it
+stands, and it passed: 29 mutants are killed, M29 is proved equivalent, and
+none is waived. Every baseline passes. The following table counts the
+mutants by killing test.
 
 =================== ======= ======= ==========================================
 Killing test        Control Data    Kind of kill
@@ -1090,7 +1104,7 @@ unit/result         4       1       Failing checks, result queue assertions
 unit/bcache         1       5       Failing checks, MSHR and pin assertions
 unit/regs           1       1       Failing checks
 unit/fold           1       1       Failing checks
-unit/box            1       0       Failing checks
+unit/box            1       0       Lane bound assertion
 unit/xform          0       1       Failing checks
 unit/cone           1       0       Failing checks
 unit/ram            1       0       Failing checks
@@ -1098,29 +1112,35 @@ top/ring_pair       0       1       Cycle watchdog
 eqy                 0       1       Proved equivalent
 =================== ======= ======= ==========================================
 
+M23 was drawn again after its first line left the RTL (the command is in the
+table's header). On the merged tree it is killed by ``unit/bcache`` with
+failing sample checks.
+
 M24 takes the job slot from the ring index instead of the job counter. The
-two agree in their low bits on every ring of four or more entries, so the
-rayq bench (a ring of 16) passes with seeds 1 to 5. ``ring_pair`` was added
-for it, on a ring of two entries.
+two agree in their low bits on every ring of four or more entries, so on the
+tree on which the table was drawn the rayq bench (a ring of 16) passed with
+seeds 1 to 5. ``ring_pair`` was added for it, on a ring of two entries. It passes on the unmutated sources, and
+with M24 it stops on the cycle watchdog at 400,000 cycles.
 
 M29 changes the default of a structure whose fields are all assigned after
 it. The script proves it equivalent with eqy (``sat`` at depth 5) on
-``chf_rayq_sched``, with the macro models as black boxes. The proof splits
-the module into 14,420 partitions and took 11.6 minutes at the load given
-below (7 CPU-minutes), so it is started first. No mutant is waived.
-
-``ring_pair`` on the unmutated sources passes, and with M24 it stops on the
-cycle watchdog at 400,000 cycles.
+``chf_rayq_sched``, with the macro models as black boxes. The proof has
+3,355 partitions and took 11.8 minutes of wall time and 8.2 minutes of
+process time.
 
 12.4 Run time
 -------------
 
-One full run of ``make mutants JOBS=2`` took 76.5 minutes on a shared
-machine at a load average of about 30, using 53 CPU-minutes. It ran the
-table before ``ring_pair`` was added, so M24 and M29 both ran against
-``unit/rayq`` and both survived there. Then ``scripts/mutants.py --only``
-ran M24 against ``ring_pair`` with M04 and both baselines (killed, 9.1
-minutes with 2 jobs) and the eqy proof of M29 (equivalent, 11.6 minutes
-with 1 job). The final table has not been run in one piece, and no run on
-eight free cores has been measured, so the figure of about 10 minutes on
-eight cores is not yet shown.
+The run of section 12.3 took 47.4 minutes of wall time with 2 jobs and used
+82.5 CPU-minutes, on a shared machine at a load average of about 25 on
+eight cores. The bcache bench accounts for the largest share, because it
+holds several cache instances and its unmutated build compiles 64 generated
+files, and each of its mutants verilates the whole bench again (about 70
+CPU-seconds) before compiling the files it changed.
+
+Without the reuse and the split compile units, a run on the same tree and
+at the same load passed the 1,800-second compile limit on the unmutated
+bcache bench, whose 78 MB of generated C++ was then compiled as one unit.
+No run has been measured on an unloaded machine, so the time on eight free
+cores and on a two-core machine is not yet shown. From the CPU time, a
+two-core machine needs at least 41 minutes.

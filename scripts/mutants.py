@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -214,7 +215,7 @@ def build(tree, test, reference=None):
     verilate = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--no-skip-identical",
         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-        "-CFLAGS", "-O1", "-j", "1",
+        "-CFLAGS", "-O1", "-j", "1", "--output-groups", "0",
         "--Mdir", objects.name, "--top-module", top, "-o", top,
         "-f", "rtl/chf_full.f", "-f", str(files),
     ]
@@ -224,7 +225,8 @@ def build(tree, test, reference=None):
     if status != 0:
         return f"build error, see {log}"
 
-    # Make then compiles only the C++ files that the fault changed
+    # Make then compiles only the C++ files that the fault changed. The files are not
+    # grouped into larger ones, because a group is rebuilt when any of its files changes.
     if reference is not None:
         kept = keep_unchanged(objects, reference)
         with log.open("a") as out:
@@ -435,8 +437,10 @@ def main():
         print(f"WAIVED {mutant['id']} {mutant['file']}: {mutant['result']}")
 
     minutes = (time.time() - started) / 60
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu_minutes = (usage.ru_utime + usage.ru_stime) / 60
     print(f"{len(mutants)} mutants, {len(waived)} waived, {failed} failures, "
-          f"{minutes:.1f} minutes with {args.jobs} jobs")
+          f"{minutes:.1f} minutes with {args.jobs} jobs, {cpu_minutes:.1f} CPU-minutes")
     return 1 if failed else 0
 
 
