@@ -217,28 +217,35 @@ def execute(plan, jobs, timeout):
     known = known_failures()
     compile_jobs = max(1, min(len(plan), jobs // 2))
 
-    # Compiles run side by side, each with its share of the cores
-    with concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as pool:
-        binaries = [pool.submit(compile_bench, name, build, files, top,
-                                max(1, jobs // compile_jobs))
-                    for name, build, files, top, runs in plan]
-        binaries = [future.result() for future in binaries]
-
-    futures = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for (name, build, files, top, runs), (binary, problem) in zip(plan, binaries):
+    # The top-level benches are the longest builds, so they start first, and
+    # the runs of a bench start as soon as its build is done.
+    order = sorted(range(len(plan)), key=lambda index: plan[index][0] != "top")
+    results = [[] for _ in plan]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as run_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as compile_pool:
+        builds = {}
+        for index in order:
+            name, build, files, top, runs = plan[index]
+            future = compile_pool.submit(compile_bench, name, build, files, top,
+                                         max(1, jobs // compile_jobs))
+            builds[future] = index
+        for future in concurrent.futures.as_completed(builds):
+            index = builds[future]
+            name, build, files, top, runs = plan[index]
+            binary, problem = future.result()
             print(f"BUILD {name} {build}", flush=True)
             for seed, plusargs, log, post in runs:
                 test = plusargs[0].split("=", 1)[1] if plusargs and plusargs[0].startswith("+test=") else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
                 reason = known.get((name, build, test)) or known.get((name, "*", test))
                 if binary is None:
-                    futures.append((label, log, None, problem, reason))
+                    results[index].append((label, log, None, problem, reason))
                 else:
-                    futures.append((label, log, pool.submit(run_bench, binary, seed,
-                                                            plusargs, log, timeout, post),
-                                    None, reason))
-        for label, log, future, problem, reason in futures:
+                    results[index].append((label, log, run_pool.submit(run_bench, binary, seed,
+                                                                       plusargs, log, timeout,
+                                                                       post),
+                                           None, reason))
+        for label, log, future, problem, reason in [run for runs in results for run in runs]:
             if future is not None:
                 problem = future.result()
             if problem is None:
