@@ -381,7 +381,9 @@ different lines of a set, a group missing in both caches, a fill and a
 poison in one cycle, an invalidate against an MSHR with records, an owner
 freed or hitting after all, every way of a set pinned by rays waiting on
 it, the counts at 8 and 256 rays and the two-way layout build, and found no
-fault in those. The following table gives the findings.
+fault in those. The fixes given for C2, C3, C5 and C6 change rules of the
+cache and have not yet had a review of their own. The following table gives
+the findings.
 
 .. list-table::
    :header-rows: 1
@@ -405,41 +407,53 @@ fault in those. The following table gives the findings.
        so the new ray claims the set, parks, and no way given back ever
        wakes it. The job never completes
      - High
-     - None in this release. Letting go of the hold in the cycle in which a
-       turn can end removes it, and a directed case that hangs the present
-       design has been written for the cache testbench, but neither has
-       been run on every build
-     - Known issue
+     - The hold is let go in the cycle in which the owner's turn can end,
+       so a miss on the set in that cycle allocates. The owner's own brick
+       block is left out of that test to keep the hold off the block path.
+       No other brick pass meets the hold in that cycle, and the block moves
+       the hold to the owner's brick set
+     - ``dv/unit/bcache`` (case 5), ``make formal`` (waiters)
    * - C3
      - A ray with a live brick record whose next group allocates an
        indirection MSHR is woken at once and reissues about once per step
        loop until the brick fill returns
      - Medium
-     - None in this release. Only throughput is lost. Waking at once only
-       when the old record names a filled MSHR would remove it
-     - Known issue
+     - A new wait that meets a record still held wakes the ray at once only
+       when that record names a filled MSHR. Otherwise the ray parks on the
+       old record, whose fill or poison wakes it. A record met in this way
+       by the first pass of a group is kept through the last pass, because
+       releasing it there would leave the parked ray without a wake-up
+     - ``dv/unit/bcache`` (case 6), ``make formal`` (waiters)
    * - C4
      - With the MSHR file full, a reserved ray blocked by an owner's hold
        releases its reservation, and the owner's turn ends on the full file.
        The two can swap between the masks again and again, so the bound on
        a way waiter's wait does not hold under MSHR pressure
      - Medium
-     - None in this release
+     - None in this release. The bound would hold if an owner whose pass
+       group finds the MSHR file full kept its turn and waited in the
+       full-file mask, because a reserved ray blocked by the hold then
+       passes its reservation on round-robin until the owner holds one.
+       That changes the rule for the end of a turn in the specification,
+       and it has not been built or run against a directed case
      - Known issue
    * - C5
      - A turn that ends one cycle after the picked waiter issued picks
        nobody, and a way given back in the next cycle wakes the whole way
        mask
      - Low
-     - None in this release. Only the wake-up order is affected
-     - Known issue
+     - A turn that ends on such a stale pick leaves the owner vacant until
+       a pick lands, which is in the next cycle while the way mask holds a
+       ray, and a way given back meanwhile wakes no ray of the mask
+     - Reading. No directed case reproduces the stale pick
    * - C6
      - A pick made in the cycle in which the picked ray's group issues is
        not armed, so if that group is the ray's last, its turn lasts until
        its slot is freed and ways given back meanwhile wake nobody
      - Low
-     - None in this release. The turn ends when the slot is freed
-     - Known issue
+     - A pick made in the cycle in which the picked ray's group issues arms
+       the turn for that group, and a block of that group names the set
+     - Reading. No directed case reproduces the pick at issue
    * - C7
      - The cache testbench's pinned-lane case admitted its blocked ray only
        after seeing the pinned ray parked, which on some seeds never

@@ -291,8 +291,9 @@ the counterexample of section 6 that forced it.
        is owned by another ray (rule 25), a primary miss that could otherwise
        allocate joins the way mask, parks and allocates nothing. A poison or
        the end of a pin wakes the way owner, or the whole way mask while
-       there is no owner, and such a join of the owner in the cycle of the
-       event is woken at once.
+       there is no owner and no pick of one is pending. A join in the cycle
+       of the event is woken at once when it is the owner's or when no turn
+       runs in that cycle.
      - C4, decided
    * - 5
      - The compare stage sees the tags and MSHRs as they are at the start of
@@ -421,25 +422,34 @@ the counterexample of section 6 that forced it.
        the records that name it, and is pinned while the count is not zero.
      - Decided
    * - 25
-     - One ray at a time owns a set for a way. The first ray that joins the
-       way mask while the mask is empty becomes owner, and its set is known.
-       No other ray allocates in a known owner's set, so the owner takes the
-       next way given back there. A turn ends when a pass group that the
-       owner issued after it became owner returns without finding its set
-       held, or when the owner's slot is freed. The other rays of the way
-       mask stay parked, so the next owner is picked round-robin over the ray
-       slots from a mask that still holds every waiting ray, and is woken.
-       Its set is known once it finds the set held. No other slot owns twice
-       before a waiting ray owns once, so a waiting ray gets a way after at
-       most one turn of every other ray slot. As owner it takes the first
-       way given back in its set after it has found the set held.
+     - One ray at a time owns a set for a way. The first ray that joins
+       the way mask while the mask is empty becomes owner, and its set is
+       known. No other ray allocates in a known owner's set, so the owner
+       takes the next way given back there. A turn ends when a pass group
+       that the owner issued after it became owner returns without finding
+       its set held, or when the owner's slot is freed. The set is not
+       held in the cycle in which the turn ends, so a miss there in that
+       cycle can allocate. Nor is it held in the cycle in which the last
+       pass of such a group blocks on a brick set, which then becomes the
+       owner's set. The other rays of the way mask stay parked, so the
+       next owner is picked round-robin over the ray slots from a mask
+       that still holds every waiting ray, and is woken. A pick that names
+       a ray which has just left the mask is retried in the next cycle. A
+       ray picked in the cycle its pass group issues owns that group. Its
+       set is known once it finds the set held. No other slot owns twice
+       before a waiting ray owns once, so a waiting ray gets a way after
+       at most one turn of every other ray slot. As owner it takes the
+       first way given back in its set after it has found the set held.
      - Decided
    * - 26
      - A brick record of an earlier group stays through a pass group in
        which a lane that hit replays for a third entry or a fill beat, and
        the ray is woken at once, so it returns ready and is never parked
        with a pin. A new wait that meets a record still held is not
-       recorded, and the ray is woken at once to look up again.
+       recorded. The ray is woken at once to look up again when that record
+       names a filled MSHR. When it names a live MSHR, the ray parks on it
+       and is woken by its fill or poison, and a record met in this way by
+       the first pass of a group stays through the last pass of the group.
      - Decided
 
 6 Counterexamples

@@ -198,13 +198,16 @@ module chf_bcache_waiters
   // A brick record from an earlier group ends at the last pass of this group,
   // where a new wait can take it over, and is kept while a lane of the group
   // that hit replays, so the line stays until that lane is served. A new wait
-  // that meets a record still held is not recorded, and the ray is woken at
-  // once to look up again.
+  // that meets a record still held is not recorded. The ray is woken at once
+  // to look up again only when that record names a filled MSHR, because a
+  // live one will wake it. A record met that way at the first pass of a group
+  // is kept through the last, so the parked ray still has its wake-up.
   typedef struct packed {
     logic             valid;
     logic [RAY_W-1:0] ray;
     logic             own;
     logic             kept;
+    logic             clash;
   } group_t;
 
   group_t group_q;
@@ -213,29 +216,37 @@ module chf_bcache_waiters
   logic   later;
   logic   own;
   logic   kept;
+  logic   clash;
   logic   renew;
   logic   conflict;
+  logic   old_filled;
+  logic   conflict_wake;
 
   assign brick_pass = brick_pass_i && !stage_freed[BRICK];
   assign later = !brick_first_i && group_q.valid && group_q.ray == ray_i[BRICK];
   assign own = later && group_q.own;
   assign kept = brick_replay_i || (later && group_q.kept);
+  assign clash = later && group_q.clash;
   assign renew = new_valid[BRICK] && old_live[BRICK] && old_target[BRICK] == new_target[BRICK];
   assign release_old[BRICK] = brick_pass && brick_last_i && old_live[BRICK] && !own && !renew &&
-      !kept;
+      !kept && !clash;
   assign write[BRICK] = brick_pass && new_valid[BRICK] && (!old_live[BRICK] || release_old[BRICK]);
   assign conflict = brick_pass && new_valid[BRICK] && old_live[BRICK] && !own && !renew &&
       !release_old[BRICK];
+  assign old_filled = filled_i[old_target[BRICK]];
+  assign conflict_wake = conflict && old_filled;
 
   // A ray that keeps its record is woken, so no parked ray holds a pin
   logic keep_wake;
-  assign keep_wake = brick_pass && brick_last_i && old_live[BRICK] && !own && !renew && kept;
+  assign keep_wake = brick_pass && brick_last_i && old_live[BRICK] && !own && !renew &&
+      (kept || (clash && old_filled));
 
   always_comb begin
     group_d.valid = brick_pass && brick_first_i && !brick_last_i;
     group_d.ray   = ray_i[BRICK];
     group_d.own   = write[BRICK] || renew;
     group_d.kept  = brick_replay_i;
+    group_d.clash = conflict && !old_filled;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -372,6 +383,7 @@ module chf_bcache_waiters
   logic [RAY_W-1:0] owner_q;
   logic             owner_armed_q;
   logic             owner_blocked_q;
+  logic             owner_vacant_q;
   logic [RAY_W-1:0] way_pointer_q;
   logic [RAY_W-1:0] way_pick_q;
   logic             way_pick_any_q;
@@ -385,7 +397,9 @@ module chf_bcache_waiters
   logic             owner_issue;
   logic             owner_group_end;
   logic             turn_end;
+  logic             turn_ending;
   logic             owner_open;
+  logic             pick_issue;
   logic             owner_pick;
   logic             owner_claim;
   logic             claim_ind;
@@ -429,6 +443,13 @@ module chf_bcache_waiters
   assign owner_pick = owner_open && way_pick_valid;
   assign owner_claim = owner_open && !way_pick_any_q && block_i != '0;
   assign claim_ind = !block_i[BRICK];
+  assign pick_issue = issue_i && ray_i[IND] == way_pick_q;
+
+  // The hold is let go in the cycle in which the turn can end, so a ray that
+  // misses the set then is not blocked by an owner that is leaving. The
+  // owner's own brick block is left out to keep the hold off the block path.
+  assign turn_ending = owner_valid_q && ((slot_free_valid_i && slot_free_i == owner_q) ||
+      (owner_group_end && !owner_blocked_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,6 +460,7 @@ module chf_bcache_waiters
       owner_q         <= '0;
       owner_armed_q   <= 1'b0;
       owner_blocked_q <= 1'b0;
+      owner_vacant_q  <= 1'b0;
       way_pointer_q   <= '0;
       way_pick_q      <= '0;
       way_pick_any_q  <= 1'b0;
@@ -446,12 +468,20 @@ module chf_bcache_waiters
       way_pick_q     <= way_found_above ? way_pick_above : way_pick;
       way_pick_any_q <= way_found_any;
 
+      // A turn that ends on a stale pick leaves the owner vacant until a
+      // pick lands, so a way given back meanwhile does not wake the mask
+      if (owner_pick || owner_claim) owner_vacant_q <= 1'b0;
+      else if (owner_open) owner_vacant_q <= way_found_any;
+
+      // A ray picked in the cycle its pass group issues owns that group
       if (owner_pick) begin
         owner_valid_q   <= 1'b1;
-        owner_known_q   <= 1'b0;
+        owner_known_q   <= pick_issue && block_i[IND];
+        owner_ind_q     <= 1'b1;
+        owner_set_q     <= block_set_i[IND];
         owner_q         <= way_pick_q;
-        owner_armed_q   <= 1'b0;
-        owner_blocked_q <= 1'b0;
+        owner_armed_q   <= pick_issue;
+        owner_blocked_q <= pick_issue && block_i[IND];
         way_pointer_q   <= way_pick_q + 1'b1;
       end else if (owner_claim) begin
         owner_valid_q   <= 1'b1;
@@ -485,7 +515,7 @@ module chf_bcache_waiters
     end
   end
 
-  assign hold_valid_o = owner_valid_q && owner_known_q;
+  assign hold_valid_o = owner_valid_q && owner_known_q && !turn_ending;
   assign hold_ind_o   = owner_ind_q;
   assign hold_set_o   = owner_set_q;
   assign hold_owner_o = owner_q;
@@ -507,10 +537,16 @@ module chf_bcache_waiters
   logic            conflict_live;
   logic            wake_any;
 
-  assign way_woken = !way_free_i ? '0 : owner_valid_q ? way_q & (RAYS'(1) << owner_q) : way_q;
+  always_comb begin
+    if (!way_free_i || owner_vacant_q) way_woken = '0;
+    else if (owner_valid_q) way_woken = way_q & (RAYS'(1) << owner_q);
+    else way_woken = way_q;
+  end
 
+  // A ray that blocks while the set is open, or as its owner, is woken by a
+  // way given back in the same cycle, which its search could not see
   for (genvar c = 0; c < CACHES; c++) begin : g_block_wake
-    assign block_wake[c] = block_i[c] && way_free_i && (!owner_valid_q || ray_i[c] == owner_q);
+    assign block_wake[c] = block_i[c] && way_free_i && (owner_open || ray_i[c] == owner_q);
   end
 
   always_comb begin
@@ -521,7 +557,7 @@ module chf_bcache_waiters
       if (direct_i[c]) wake[ray_i[c]] = 1'b1;
       if (block_wake[c]) wake[ray_i[c]] = 1'b1;
     end
-    if (conflict || keep_wake) wake[ray_i[BRICK]] = 1'b1;
+    if (conflict_wake || keep_wake) wake[ray_i[BRICK]] = 1'b1;
     if (reserve_i) wake[pick_q] = 1'b1;
     if (owner_pick) wake[way_pick_q] = 1'b1;
     wake &= ~freed;
@@ -534,7 +570,7 @@ module chf_bcache_waiters
     assign block_live[c]  = block_wake[c] && !stage_freed[c];
   end
 
-  assign conflict_live = conflict || keep_wake;
+  assign conflict_live = conflict_wake || keep_wake;
   assign wake_any = stop_wake != '0 || way_wake != '0 || direct_live != '0 || block_live != '0 ||
       conflict_live || reserve_i || owner_pick;
 
@@ -589,7 +625,7 @@ module chf_bcache_waiters
   // ==========================================================================
 
   logic unused_waiters;
-  assign unused_waiters = ^{filled_i, merge_found};
+  assign unused_waiters = ^{merge_found};
 
   // ==========================================================================
   // Assertions
@@ -780,8 +816,8 @@ module chf_bcache_waiters
       waiter_joined_q <= ((waiter_joined_q & ~waiter_issued) |
           (waiter_joined & ~(waiter_woken_q & ~waiter_issued))) & ~wake & ~freed;
       waiter_due_q <= waiter_due;
-      waiter_owner_due_q <= way_free_i ? (owner_valid_q ? way_q & waiter_owner : way_q) & ~freed :
-          '0;
+      waiter_owner_due_q <= !way_free_i || owner_vacant_q ? '0 :
+          (owner_valid_q ? way_q & waiter_owner : way_q) & ~freed;
     end
   end
 
@@ -810,7 +846,7 @@ module chf_bcache_waiters
   assert property (@(posedge clk_i) disable iff (!rst_ni) waiter_count == count_q);
 
   // A way given back wakes the parked way owner, or the whole way mask while
-  // no ray owns a set
+  // no ray owns a set and no pick is pending
   f_owner_woken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (waiter_owner_due_q & ~waiter_woken) == '0);
@@ -821,6 +857,11 @@ module chf_bcache_waiters
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(owner_valid_q && (way_woken & ~waiter_owner) != '0) &&
       !(hold_valid_o && !owner_valid_q));
+
+  // A pending pick leaves no owner, and a turn that can end holds no set
+  f_owner_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(owner_vacant_q && owner_valid_q) && !(turn_end && hold_valid_o));
   `undef CHF_WAITERS_PROPERTIES
 `endif
 

@@ -21,11 +21,15 @@ module bcache_scenario
   // 2: reservations for rays of an aborted job that stay done
   // 3: a lane on a pinned line replays for a third sub-bank entry
   // 4: a ray waiting for a way against later misses on its set
+  // 5: a miss on the set of a way owner in the cycle its turn ends
+  // 6: a ray with a live brick record whose next group waits on another brick
   localparam int SET_THRASH = 0;
   localparam int LINE_THRASH = 1;
   localparam int DONE_RESERVATION = 2;
   localparam int PIN_REPLAY = 3;
   localparam int WAY_OWNER = 4;
+  localparam int OWNER_LEAVES = 5;
+  localparam int REISSUE = 6;
 
   localparam int RAYS = CFG.rays;
   localparam int MSHRS = CFG.mshrs;
@@ -78,6 +82,24 @@ module bcache_scenario
   localparam int OWNER_BLOCK_LIMIT = 4000;
   localparam int OWNER_RELEASE_DELAY = 1000;
   localparam int OWNER_RELEASE_GAP = 600;
+
+  // Leaving-owner case: holders take every way of indirection set 0, the
+  // owner blocks there and stays in flight while the fills return, then
+  // finishes, and the claimer misses the set as the owner's turn ends
+  localparam int LEAVE_HOLDERS = CFG.ind_ways;
+  localparam int LEAVE_CLAIMER = 0;
+  localparam int LEAVE_OWNER = LEAVE_HOLDERS + 1;
+  localparam int LEAVE_RAYS = LEAVE_OWNER + 1;
+  localparam int LEAVE_RETURN_AT = RELEASE_AT + 500;
+
+  // Reissue case: one ray whose groups after the first are two passes, the
+  // first on entry 16 and the second on entry 0, each on its own indirection
+  // line and brick, with both brick fills held until the release
+  localparam int REISSUE_RAY = 0;
+  localparam int REISSUE_FIRST = 0;
+  localparam int REISSUE_SECOND = 16;
+  localparam int REISSUE_RELEASE_AT = 3000;
+  localparam int REISSUE_GROUPS = 3;
 
   // ==========================================================================
   // Device under test
@@ -147,6 +169,10 @@ module bcache_scenario
   int errors;
   int cycle;
 
+  // Fills held in memory, and the way-owner case's holders released so far
+  bit hold_bricks;
+  int released;
+
   function automatic string label();
     return $sformatf("scenario %0d", SCENARIO);
   endfunction
@@ -169,6 +195,7 @@ module bcache_scenario
         return BLOCKED_INDEX;
       end
       WAY_OWNER: return r;
+      OWNER_LEAVES: return r == LEAVE_CLAIMER ? 256 * LEAVE_RAYS : 256 * r;
       default: return r < HOLDERS ? 8 * r : 8 * ((r - HOLDERS) / 7) + 1 + (r - HOLDERS) % 7;
     endcase
   endfunction
@@ -177,7 +204,8 @@ module bcache_scenario
   function automatic int entry_slot(int index);
     unique case (SCENARIO)
       SET_THRASH: return CFG.cache_sets * (index + 1);
-      LINE_THRASH: return index / 256 + 1;
+      LINE_THRASH, OWNER_LEAVES: return index / 256 + 1;
+      REISSUE: return index / 16 + 1;
       PIN_REPLAY: begin
         // Sets WAYS-1 and 2*WAYS-1 put the first way of each on the sub-bank
         // of the last way of set 0
@@ -193,7 +221,7 @@ module bcache_scenario
   // Fills held in memory until the case releases them
   function automatic bit held_slot(int slot);
     unique case (SCENARIO)
-      DONE_RESERVATION: return hold_bricks;
+      DONE_RESERVATION, REISSUE: return hold_bricks;
       PIN_REPLAY: begin
         return hold_bricks && slot % CFG.cache_sets == 0 && slot / CFG.cache_sets <= PIN_HOLDERS;
       end
@@ -237,8 +265,8 @@ module bcache_scenario
   response_t responses      [2] [$];
   int        current        [2];
   int        brick_requests;
-  bit        hold_bricks;
-  int        released;
+  bit        hold_lines;
+  int        line_requests;
   int        late_at;
   int        request_order  [$];
 
@@ -256,6 +284,7 @@ module bcache_scenario
     end else begin
       response.beats = 1;
       response.slot  = 0;
+      line_requests++;
       response.ready = cycle + IND_LATENCY;
     end
     responses[port].push_back(response);
@@ -273,15 +302,15 @@ module bcache_scenario
     RAY_DONE
   } ray_state_e;
 
-  ray_state_e ray_state [RAYS];
-  bit         ray_flag  [RAYS];
-  bit         ray_served[RAYS];
-  bit         ray_park  [RAYS];
-  bit         ray_abort [RAYS];
-  bit         ray_used  [RAYS];
-  int         ray_return[RAYS];
-  int         ray_free  [RAYS];
-  int         ray_done  [RAYS];
+  ray_state_e ray_state      [RAYS];
+  bit         ray_flag       [RAYS];
+  bit         ray_served     [RAYS];
+  bit         ray_park       [RAYS];
+  bit         ray_abort      [RAYS];
+  bit         ray_used       [RAYS];
+  int         ray_return     [RAYS];
+  int         ray_free       [RAYS];
+  int         ray_done       [RAYS];
   int         pointer;
 
   // Pin case: the ray's pass after its wake-up carries the two lines that
@@ -290,11 +319,34 @@ module bcache_scenario
   bit         pin_woken;
   bit         pin_checked;
   bit         pin_admitted;
-  int         issued_index[RAYS][LANES];
+  int         issued_index   [RAYS] [LANES];
+
+  // Two-pass groups: lanes of the second pass, the outcome of the first and
+  // the ray whose second pass issues in the next cycle
+  int         issued_second  [RAYS] [LANES];
+  bit         first_served   [RAYS];
+  bit         first_park     [RAYS];
+  int         second_ray;
+
+  // Reissue case: groups issued by the ray and those issued while its brick
+  // fills were held
+  int         reissue_step;
+  int         reissue_groups;
+
+  // Leaving-owner case: stage times of a probe pass, the owner's finish
+  // issue and the cycles in which the claimer looked up and a turn ended
+  int         probe_ind;
+  int         probe_brick;
+  int         finish_at;
+  int         claimer_at;
+  int         turn_end_at;
 
   function automatic int return_delay(int r);
     if (SCENARIO == PIN_REPLAY && r == PIN_RAY && pin_step == 1) return 300;
     if (SCENARIO == PIN_REPLAY && r == PIN_BLOCKED) return 20;
+    if (SCENARIO == OWNER_LEAVES && r == LEAVE_OWNER && !ray_abort[r]) begin
+      return LEAVE_RETURN_AT - cycle;
+    end
     return $urandom_range(return_min, return_max);
   endfunction
 
@@ -315,7 +367,11 @@ module bcache_scenario
     end
   endtask
 
-  function automatic int lane_index(int r, int l);
+  function automatic int lane_index(int r, int l, bit second = 1'b0);
+    if (SCENARIO == REISSUE) begin
+      if (l != 0) return -1;
+      return reissue_step > 0 && !second ? REISSUE_SECOND : REISSUE_FIRST;
+    end
     if (SCENARIO == PIN_REPLAY && r == PIN_RAY && pin_step == 1) begin
       if (l == 0) return FIRST_INDEX;
       if (l == 1) return SECOND_INDEX;
@@ -325,20 +381,24 @@ module bcache_scenario
     return l == 0 ? ray_index(r) : -1;
   endfunction
 
-  function automatic grid_pass_t build_pass(int r);
+  function automatic bit two_passes(int r);
+    return SCENARIO == REISSUE && reissue_step > 0 && !ray_abort[r];
+  endfunction
+
+  function automatic grid_pass_t build_pass(int r, bit second = 1'b0);
     grid_pass_t pass;
     pass = '0;
     pass.side.kind = ray_abort[r] ? PASS_FINISH : ray_used[r] ? PASS_REPLAY : PASS_STEP;
     pass.side.slot = slot_t'(r);
-    pass.side.group_first = 1'b1;
-    pass.side.group_last = 1'b1;
-    pass.side.group_mask = 8'h1;
+    pass.side.group_first = !second;
+    pass.side.group_last = second || !two_passes(r);
+    pass.side.group_mask = two_passes(r) ? 8'h11 : 8'h1;
     pass.floor = fix_t'(32'h7fff_ffff);
     if (!ray_abort[r]) begin
       for (int l = 0; l < LANES; l++) begin
-        if (lane_index(r, l) >= 0) begin
+        if (lane_index(r, l, second) >= 0) begin
           pass.lane[l].valid = 1'b1;
-          pass.lane[l].ind_index = 24'(lane_index(r, l));
+          pass.lane[l].ind_index = 24'(lane_index(r, l, second));
           pass.lane[l].margin = fix_t'(32'h0001_0000);
           pass.lane[l].dist_scale = dscale_t'(16'h1000);
         end
@@ -367,11 +427,16 @@ module bcache_scenario
   // The first fill read after the held ones is for the ray that blocked
   // first, although the later rays are issued ahead of it at every wake-up
   task automatic check_owner_order();
+    int expected;
+    expected = entry_slot(OWNER_RAY);
     if (request_order.size() <= OWNER_HOLDERS) begin
       fail("no fill read after the held ones");
-    end else if (request_order[OWNER_HOLDERS] != entry_slot(OWNER_RAY)) begin
-      fail($sformatf("slot %0d was read before slot %0d of the first ray waiting for a way",
-                     request_order[OWNER_HOLDERS], entry_slot(OWNER_RAY)));
+    end else if (request_order[OWNER_HOLDERS] != expected) begin
+      fail($sformatf(
+           "slot %0d was read before slot %0d of the first ray waiting for a way",
+           request_order[OWNER_HOLDERS],
+           expected
+           ));
     end
   endtask
 
@@ -385,13 +450,23 @@ module bcache_scenario
     pointer = 0;
     brick_requests = 0;
     current = '{-1, -1};
-    hold_bricks = SCENARIO == DONE_RESERVATION || SCENARIO == PIN_REPLAY;
+    hold_bricks = SCENARIO == DONE_RESERVATION || SCENARIO == PIN_REPLAY || SCENARIO == REISSUE;
     released = 0;
     late_at = -1;
     pin_step = 0;
     pin_woken = 1'b0;
     pin_checked = 1'b0;
     pin_admitted = 1'b0;
+    hold_lines = SCENARIO == OWNER_LEAVES;
+    line_requests = 0;
+    probe_ind = -1;
+    probe_brick = -1;
+    finish_at = -1;
+    claimer_at = -1;
+    turn_end_at = -1;
+    second_ray = -1;
+    reissue_step = 0;
+    reissue_groups = 0;
     if (!$value$plusargs("brick_min=%d", brick_min)) brick_min = 100;
     if (!$value$plusargs("brick_max=%d", brick_max)) brick_max = 300;
     if (!$value$plusargs("return_min=%d", return_min)) return_min = 40;
@@ -418,6 +493,23 @@ module bcache_scenario
     rst_n <= 1'b1;
   end
 
+  // Stage probes, sampled between clock edges
+  always @(negedge clk) begin
+    if (SCENARIO == OWNER_LEAVES && rst_n) begin
+      if (dut.u_waiters.issue_i && int'(dut.u_waiters.ray_i[1]) == 1 && probe_ind < 0) begin
+        probe_ind = cycle;
+      end
+      if (dut.u_waiters.brick_pass_i && int'(dut.u_waiters.ray_i[0]) == 1 && probe_brick < 0) begin
+        probe_brick = cycle;
+      end
+      if (dut.u_waiters.issue_i && int'(dut.u_waiters.ray_i[1]) == LEAVE_CLAIMER &&
+          claimer_at < 0 && ray_used[LEAVE_CLAIMER]) begin
+        claimer_at = cycle;
+      end
+      if (dut.u_waiters.turn_end && turn_end_at < 0 && finish_at >= 0) turn_end_at = cycle;
+    end
+  end
+
   initial begin
     done_o   = 1'b0;
     errors_o = 0;
@@ -426,6 +518,8 @@ module bcache_scenario
       DONE_RESERVATION: admit(0, HOLDERS);
       PIN_REPLAY: admit(0, PIN_RAY);
       WAY_OWNER: admit(0, OWNER_HOLDERS);
+      OWNER_LEAVES: admit(1, LEAVE_HOLDERS);
+      REISSUE: admit(REISSUE_RAY, 1);
       default: admit(0, THRASH_RAYS);
     endcase
     forever begin
@@ -441,11 +535,13 @@ module bcache_scenario
         served = 1'b1;
         if (sample.side.kind != PASS_FINISH) begin
           for (int l = 0; l < LANES; l++) begin
-            if (issued_index[r][l] < 0) continue;
+            int index;
+            index = sample.side.group_first ? issued_index[r][l] : issued_second[r][l];
+            if (index < 0) continue;
             unique case (sample.lane[l].outcome)
               LANE_SAMPLE: begin
                 for (int b = 0; b < 8; b++) begin
-                  if (sample.lane[l].sample[b] != brick_byte(entry_slot(issued_index[r][l]))) begin
+                  if (sample.lane[l].sample[b] != brick_byte(entry_slot(index))) begin
                     fail($sformatf("ray %0d lane %0d read another brick", r, l));
                     break;
                   end
@@ -453,16 +549,20 @@ module bcache_scenario
               end
               LANE_PENDING: served = 1'b0;
               default: begin
-                fail($sformatf(
-                     "ray %0d lane %0d outcome %s", r, l, sample.lane[l].outcome.name()));
+                fail($sformatf("ray %0d lane %0d outcome %s", r, l, sample.lane[l].outcome.name()));
               end
             endcase
           end
           if (SCENARIO == PIN_REPLAY && r == PIN_RAY) check_pin_pass(sample);
         end
-        ray_served[r] = served;
-        ray_park[r]   = sample.park;
-        ray_return[r] = cycle + return_delay(r);
+        if (!sample.side.group_last) begin
+          first_served[r] = served;
+          first_park[r]   = sample.park;
+        end else begin
+          ray_served[r] = served && (sample.side.group_first || first_served[r]);
+          ray_park[r]   = sample.park || (!sample.side.group_first && first_park[r]);
+          ray_return[r] = cycle + return_delay(r);
+        end
       end
 
       // Wake-ups, then returns, so a wake in the return cycle is kept
@@ -517,8 +617,9 @@ module bcache_scenario
         end
         if (current[p] < 0) begin
           for (int i = 0; i < responses[p].size(); i++) begin
-            if (responses[p][i].ready <= cycle && !(p == 0 && held_slot(responses[p][i].slot)))
-            begin
+            bit held;
+            held = p == 0 ? held_slot(responses[p][i].slot) : hold_lines;
+            if (responses[p][i].ready <= cycle && !held) begin
               current[p] = i;
               break;
             end
@@ -599,30 +700,88 @@ module bcache_scenario
         end
       end
 
+      // Leaving-owner case: the owner blocks on the held set, the holders
+      // finish, the fills return while the owner is in flight, and the
+      // claimer is issued so that its lookup meets the end of the turn
+      if (SCENARIO == OWNER_LEAVES) begin
+        if (cycle == PARK_AT) begin
+          if (line_requests != LEAVE_HOLDERS) fail($sformatf("%0d line fills held", line_requests));
+          admit(LEAVE_OWNER, 1);
+        end
+        if (cycle == ABORT_AT) begin
+          if (!dut.u_waiters.owner_valid_q || !dut.u_waiters.owner_known_q ||
+              int'(dut.u_waiters.owner_q) != LEAVE_OWNER || !dut.u_waiters.way_q[LEAVE_OWNER]) begin
+            fail("setup: the owner does not wait for a way of the held set");
+          end
+          for (int r = 1; r <= LEAVE_HOLDERS; r++) begin
+            if (ray_state[r] != RAY_PARKED) fail($sformatf("ray %0d not parked at the abort", r));
+            ray_abort[r] = 1'b1;
+            if (ray_state[r] == RAY_PARKED) ray_state[r] = RAY_READY;
+          end
+        end
+        if (cycle == RELEASE_AT) hold_lines = 1'b0;
+        if (ray_state[LEAVE_OWNER] == RAY_READY && ray_used[LEAVE_OWNER]) begin
+          ray_abort[LEAVE_OWNER] = 1'b1;
+        end
+        if (finish_at >= 0 && probe_ind >= 0 && probe_brick >= 0 &&
+            cycle == finish_at + probe_brick - probe_ind) begin
+          admit(LEAVE_CLAIMER, 1);
+        end
+      end
+
+      // Reissue case: the ray takes a brick record on entry 0 and is woken by
+      // the fill of entry 16's line, then waits on entry 16's brick as well.
+      // Until the release it issues only its first three groups.
+      if (SCENARIO == REISSUE && cycle == REISSUE_RELEASE_AT) begin
+        if (brick_requests != 2) fail($sformatf("setup: %0d brick fills held", brick_requests));
+        if (!dut.u_waiters.held_q[0][REISSUE_RAY]) fail("setup: the ray holds no brick record");
+        if (reissue_groups != REISSUE_GROUPS) begin
+          fail($sformatf(
+               "the ray issued %0d groups while its brick fills were held, expected %0d",
+               reissue_groups,
+               REISSUE_GROUPS
+               ));
+        end
+        hold_bricks = 1'b0;
+      end
+
       // Issue, one pass per cycle, round-robin over ready rays. The way-owner
       // case issues the lowest ready slot first, so the ray under test, in
       // the highest slot, is the last of every group that is woken together.
       grid_valid <= 1'b0;
-      for (int k = 0; k < RAYS; k++) begin
-        int r;
-        r = SCENARIO == WAY_OWNER ? k : (pointer + k) % RAYS;
-        if (ray_state[r] == RAY_READY) begin
-          if (SCENARIO == PIN_REPLAY && r == PIN_RAY) begin
-            pin_step = pin_step == 0 && !pin_woken ? 0 : pin_step + 1;
-            if (pin_step > 2) pin_step = 2;
+      if (second_ray >= 0) begin
+        grid <= build_pass(second_ray, 1'b1);
+        for (int l = 0; l < LANES; l++)
+        issued_second[second_ray][l] = lane_index(second_ray, l, 1'b1);
+        grid_valid <= 1'b1;
+        second_ray = -1;
+      end else
+        for (int k = 0; k < RAYS; k++) begin
+          int r;
+          r = SCENARIO == WAY_OWNER || SCENARIO == OWNER_LEAVES ? k : (pointer + k) % RAYS;
+          if (ray_state[r] == RAY_READY) begin
+            if (SCENARIO == PIN_REPLAY && r == PIN_RAY) begin
+              pin_step = pin_step == 0 && !pin_woken ? 0 : pin_step + 1;
+              if (pin_step > 2) pin_step = 2;
+            end
+            if (SCENARIO == OWNER_LEAVES && r == LEAVE_OWNER && ray_abort[r]) finish_at = cycle;
+            grid <= build_pass(r);
+            for (int l = 0; l < LANES; l++) issued_index[r][l] = lane_index(r, l);
+            grid_valid <= 1'b1;
+            if (two_passes(r)) second_ray = r;
+            if (SCENARIO == REISSUE && r == REISSUE_RAY) begin
+              if (cycle < REISSUE_RELEASE_AT) reissue_groups++;
+              reissue_step++;
+            end
+            ray_state[r] = RAY_FLIGHT;
+            ray_served[r] = 1'b0;
+            ray_park[r] = 1'b0;
+            ray_return[r] = -1;
+            ray_used[r] = 1'b1;
+            pointer = (r + 1) % RAYS;
+            break;
           end
-          grid <= build_pass(r);
-          for (int l = 0; l < LANES; l++) issued_index[r][l] = lane_index(r, l);
-          grid_valid <= 1'b1;
-          ray_state[r] = RAY_FLIGHT;
-          ray_served[r] = 1'b0;
-          ray_park[r] = 1'b0;
-          ray_return[r] = -1;
-          ray_used[r] = 1'b1;
-          pointer = (r + 1) % RAYS;
-          break;
         end
-      end
 
       // End of the case
       if (SCENARIO == DONE_RESERVATION) begin
@@ -635,8 +794,23 @@ module bcache_scenario
           fail("rays of the second job did not finish while the aborted rays stayed done");
           break;
         end
-      end else if (SCENARIO == PIN_REPLAY || SCENARIO == WAY_OWNER) begin
-        if (all_done(0, SCENARIO == PIN_REPLAY ? PIN_RAYS : OWNER_RAYS)) begin
+      end else if (SCENARIO == OWNER_LEAVES) begin
+        if (all_done(0, LEAVE_RAYS) || cycle == FINISH_LIMIT) begin
+          if (claimer_at < 0 || claimer_at != turn_end_at) begin
+            fail($sformatf(
+                 "setup: the claimer looked up in cycle %0d, the turn ended in %0d",
+                 claimer_at,
+                 turn_end_at
+                 ));
+          end
+          if (cycle == FINISH_LIMIT) fail("rays of the case did not finish");
+          else $display("%s: done by cycle %0d", label(), cycle);
+          break;
+        end
+      end else if (SCENARIO == PIN_REPLAY || SCENARIO == WAY_OWNER || SCENARIO == REISSUE) begin
+        if (all_done(
+                0, SCENARIO == PIN_REPLAY ? PIN_RAYS : SCENARIO == REISSUE ? 1 : OWNER_RAYS
+            )) begin
           if (SCENARIO == PIN_REPLAY && !pin_checked) fail("pinned lane never replayed");
           if (SCENARIO == WAY_OWNER) check_owner_order();
           $display("%s: done by cycle %0d", label(), cycle);

@@ -101,11 +101,15 @@ module tb_bcache;
   bit done_reservation_done;
   bit pin_replay_done;
   bit way_owner_done;
+  bit owner_leaves_done;
+  bit reissue_done;
   int set_thrash_errors;
   int line_thrash_errors;
   int done_reservation_errors;
   int pin_replay_errors;
   int way_owner_errors;
+  int owner_leaves_errors;
+  int reissue_errors;
 
   bcache_scenario #(
       .CFG     (CFG),
@@ -145,6 +149,22 @@ module tb_bcache;
   ) u_way_owner (
       .done_o  (way_owner_done),
       .errors_o(way_owner_errors)
+  );
+
+  bcache_scenario #(
+      .CFG     (CFG),
+      .SCENARIO(5)
+  ) u_owner_leaves (
+      .done_o  (owner_leaves_done),
+      .errors_o(owner_leaves_errors)
+  );
+
+  bcache_scenario #(
+      .CFG     (CFG),
+      .SCENARIO(6)
+  ) u_reissue (
+      .done_o  (reissue_done),
+      .errors_o(reissue_errors)
   );
 
   // The staging bank answers the token index in the same cycle
@@ -1421,11 +1441,11 @@ module tb_bcache;
     if (cover_release == 0) fail("not covered: unused reservation released");
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
     if (!set_thrash_done || !line_thrash_done || !done_reservation_done || !pin_replay_done ||
-        !way_owner_done) begin
+        !way_owner_done || !owner_leaves_done || !reissue_done) begin
       fail("directed cases still running at the end of the test");
     end
     errors += set_thrash_errors + line_thrash_errors + done_reservation_errors +
-        pin_replay_errors + way_owner_errors;
+        pin_replay_errors + way_owner_errors + owner_leaves_errors + reissue_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
