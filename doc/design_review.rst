@@ -435,7 +435,8 @@ the findings.
        full-file mask, because a reserved ray blocked by the hold then
        passes its reservation on round-robin until the owner holds one.
        That changes the rule for the end of a turn in the specification,
-       and it has not been built or run against a directed case
+       and no directed case yet reproduces the swap on the present design,
+       so the change is not made
      - Known issue
    * - C5
      - A turn that ends one cycle after the picked waiter issued picks
