@@ -573,6 +573,24 @@ The sample hit rate of section 3.5 is 1 - MISSES over LOOKUPS. A lookup that
 replays for a conflict counts in LOOKUPS and not in HITS, so the tests print
 HITS over LOOKUPS beside it as the served rate.
 
+5.2 Layout build
+----------------
+
+``make perf BUILD=layout`` runs the same list on the layout build, whose
+CONFIG reads 0x07204840 (64 ray slots, four sampler lanes, two cache ways,
+16 MSHRs, four epoch slots). The harness takes the build from CONFIG, and no
+entry of the list depends on the slot count, so the list needs no entry of
+its own. Four slots are reserved, so at most 60 rays are in flight.
+
+The lattice scene of ``perf`` and ``commit_perf`` has 24 bricks and fits the
+16 KB cache, so these tests measure the step rate of 60 rays in flight at the
+200-cycle memory latency with every lookup a hit. The 81 bricks of
+``perf.scene`` and ``overlap.scene`` do not fit, so the runs on those cases
+miss on a fifth to a quarter of their lookups and fall outside the condition of
+the step-rate target. The TARGET lines compare with the figures of the
+requirements, which are stated for 256 rays in flight, so a MISSED line of
+the layout build reports the rate and is not a failure of the test.
+
 6 Scene cases
 =============
 
@@ -699,43 +717,59 @@ reading below.
 
 Every test of ``tests.list`` was run by ``make test`` against the current
 top level of the full and the stripped build, and every one passes. The
-following table gives the measurements of ``perf.list`` in the full build,
-taken by ``make perf``.
+following table gives the measurements of ``perf`` and ``commit_perf`` on
+the full and the layout build, taken by ``make perf`` and
+``make perf BUILD=layout`` with the seeds of ``perf.list``.
 
-=========================== ===========
-Metric                      Value
-=========================== ===========
-steps_per_cycle             1.00
-passes_per_step             1.00
-hit_rate                    1.00
-rays_in_flight              252
-commit_wait                 4
-commit_wait_loaded          4
-commit_throughput_ratio     0.996
-=========================== ===========
+=========================== =========== ===========
+Metric                      Full        Layout
+=========================== =========== ===========
+steps_per_cycle             1.00        0.557
+passes_per_step             1.00        1.00
+hit_rate                    1.00        1.00
+steps_per_ray               24.3        24.1
+rays_in_flight              252         60
+commit_wait                 4           4
+commit_wait_loaded          4           4
+commit_throughput_ratio     0.996       1.008
+=========================== =========== ===========
+
+The layout build's rate is 0.557 with seeds 2 and 3 as well, run from the
+same binary with ``+test=perf +rays=4096``. Sixty rays at 0.557 steps per
+cycle give about 108 cycles from one step of a ray to its next, which
+points to the length of the step loop, not the issue rate, as the limit of
+that build. The loop length was not measured on its own.
 
 The following table gives the measurements of ``overlap_perf`` and
-``overlap_commit`` in the full build, taken by ``make perf``. Every pass
+``overlap_commit``, taken by the same commands. In the full build every pass
 issues in its own cycle and the unit issues one pass per cycle, so the rate
-is the inverse of the passes per step. The window has no miss, no fill and
-no full MSHR file.
+is the inverse of the passes per step, and the window has no miss, no fill
+and no full MSHR file. In the layout build the 81 bricks of the case exceed
+the cache, and most replayed lanes are misses or fill displacements.
 
-=================================== ===========
-Metric                              Value
-=================================== ===========
-steps_per_cycle (counters)          0.936
-steps_per_cycle (probe)             0.936
-selected candidates 5 or more       3.0%
-passes per step                     1.07
-replay groups per step              0.038
-replayed lanes per step, sub-bank   0.038
-hit_rate (1 - MISSES / LOOKUPS)     1.000
-served_rate (HITS / LOOKUPS)        0.987
-slots occupied, mean                251.7
-commit_latency                      6 cycles
-commit_wait                         4
-commit_throughput_ratio             0.993
-=================================== ===========
+=================================== =========== ===========
+Metric                              Full        Layout
+=================================== =========== ===========
+steps_per_cycle (counters)          0.940       0.093
+steps_per_cycle (probe)             0.940       0.093
+selected candidates 5 or more       3.0%        3.1%
+passes per step                     1.06        3.14
+replay groups per step              0.034       2.11
+replayed lanes per step, miss       0.000       1.33
+replayed lanes per step, fill       0.000       1.72
+replayed lanes per step, sub-bank   0.034       0.21
+hit_rate (1 - MISSES / LOOKUPS)     1.000       0.780
+served_rate (HITS / LOOKUPS)        0.988       0.461
+slots occupied, mean                251.7       60.0
+commit_latency                      6 cycles    6 cycles
+commit_wait                         4           4
+commit_throughput_ratio             0.983       1.049
+=================================== =========== ===========
+
+Test ``scene`` with ``+measure`` on ``perf.scene`` gives 0.876 steps per
+cycle over the whole run in the full build (1.01 passes and 0.014 replays
+per step, hit rate 0.992), and 0.189 in the layout build (1.77 passes and
+0.76 replays per step, hit rate 0.745).
 
 The probe sees the epoch slot taken 2 cycles after the COMMIT write's
 response, and COMMIT_WAIT counts from there.
