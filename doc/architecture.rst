@@ -168,7 +168,7 @@ set finishes as MEM_ERROR with the completed step count and exit t =
 The following table gives the fixed latencies around the pass FIFO, in
 cycles from a record entering the unit to its result leaving it.
 
-============================ ======= ===================================
+============================ ======= ==========================================
 Stage                        Latency Made of
 ============================ ======= ==========================================
 ``chf_box``, issue to push   14      Table access (2) and read (2), bound (6),
@@ -180,7 +180,7 @@ Pass FIFO, push to pop       1       Through the head when the banks are empty
 ``chf_trilin``               8       x and y products (1 each) and sums
                                      (1 each), z (2), distance scale (2)
 ============================ ======= ==========================================
-=======
+
 3.8 Cone pipeline
 -----------------
 

@@ -783,20 +783,13 @@ Against the float64 model, 99.56% of the 4,096 rays of ``mixed`` and
 same branch of section 7.3, and 6 part at t below 0.3 through a difference of
 1 to 2% in d. ``shapes_small`` gives 93 of 96 (96.9%), and its three misses
 part at t near 0.1 with d / (2 d_prev) below 0.5, so the rule at
-d = 2 d_prev is not their cause. A coverage build of the regression reaches
-every cover group bin and every cover property except ``c_reads_full``, so
-no test has yet had 32 reads outstanding.
+d = 2 d_prev is not their cause. Section 11 gives the cover points that
+``make coverage`` reached.
 
-The tests of sections 3.5 and 3.6 were run on both builds. ``outside_grid``,
-``set_thrash`` and ``reserve_done`` pass. ``retire_order``, ``commit_full``
-and every seed of ``stress`` fail on the current top level, which reports
-retirements out of sequence order and before the results are accepted,
-admits the first ray of a new epoch 451 cycles after the COMMIT response
-when every ray slot is busy, and does not read ahead the first ray record
-of a waiting job. ``stress`` also
-finds a job that names a retired epoch and is aborted before fetch
-completing as ABORTED instead of EPOCH_RETIRED. Each of these tests stays
-in the regression as a known failure.
+The tests of sections 3.5 and 3.6 pass on both builds in ``make test``,
+among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
+``retire_order``, ``commit_full`` and every seed of ``stress``. No test is
+listed as a known failure.
 
 10 Formal proofs
 ================
@@ -855,8 +848,9 @@ without a result and is its only pass                                  yices    
 in flight, one DONE write-back per
 admission, a slot offered again only
 after its free (``f_issue_open_ray``,
-``f_one_result``, ``f_free_slot_settled``
-and the slot-state lemmas)
+``f_one_result``,
+``f_free_slot_settled`` and the
+slot-state lemmas)
 Every pass carries the admission epoch:  chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
 the static RAM holds it for every open                                 yices       full proof
 slot, its first read stage and its
