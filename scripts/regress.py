@@ -16,6 +16,10 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path("build")
 TOP_BUILDS = ["full", "stripped"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# The counters make the largest benches' C++ too slow to compile at -O2 in
+# a few large groups, so coverage builds use -O1 and one object per file.
+COVERAGE_CFLAGS = ["-CFLAGS", "-O1", "--output-groups", "0"]
 coverage = False
 compile_timeout = 1800
 
@@ -100,7 +104,7 @@ def compile_bench(name, build, files, top, jobs):
     command = [
         "verilator", "--binary", "--timing", "--assert",
         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-        "-CFLAGS", "-O2", "-j", str(jobs),
+        *(COVERAGE_CFLAGS if coverage else ["-CFLAGS", "-O2"]), "-j", str(jobs),
         "--Mdir", str(mdir), "--top-module", top, "-o", top,
         "-f", str(flist), "-f", str(files),
     ]
