@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -12,12 +13,12 @@ PLATFORM = "asap7"
 VARIANT = "pnr"
 CORNERS = ("WC", "BC")
 
-INTEGERS = ("cells", "macros", "unrouted_nets", "drc_violations")
+INTEGERS = ("cells", "macros", "ports_without_delay", "unrouted_nets", "drc_violations")
 FIGURES = ("area_um2",) + tuple(
     f"{check}_ps_{corner}" for corner in CORNERS for check in ("setup", "hold")
 )
 
-# Flow steps that every routed layout has a log of
+# Flow steps that every routed layout has a timed log of
 STEPS = (
     "1_2_yosys",
     "2_1_floorplan",
@@ -27,8 +28,14 @@ STEPS = (
     "5_1_grt",
     "5_2_route",
     "6_report",
-    "signoff",
 )
+
+# The flow's run target does not time its script, so the sign-off log is
+# required but carries no elapsed time line.
+SIGNOFF_LOG = "signoff"
+
+# OpenSTA reports about 1e30 for a slack it could not compute
+NO_VALUE = 1e20
 
 ELAPSED = re.compile(
     r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
@@ -45,18 +52,32 @@ def parse_summary(path, errors):
         value = value.strip()
         if key == "error":
             errors.append(f"{path}: {value}")
-        elif key == "design":
+            continue
+        if key in values:
+            errors.append(f"{path}: {key} is given twice")
+            continue
+        if key == "design":
             values[key] = value
         elif key in INTEGERS:
             try:
-                values[key] = int(value)
+                number = int(value)
             except ValueError:
                 errors.append(f"{path}: {key} is not a number ({value})")
+                continue
+            if number < 0:
+                errors.append(f"{path}: {key} is negative ({value})")
+                continue
+            values[key] = number
         elif key in FIGURES:
             try:
-                values[key] = float(value)
+                number = float(value)
             except ValueError:
                 errors.append(f"{path}: {key} is not a number ({value})")
+                continue
+            if not math.isfinite(number) or abs(number) > NO_VALUE:
+                errors.append(f"{path}: {key} has no value ({value})")
+                continue
+            values[key] = number
         else:
             errors.append(f"{path}: unknown line '{line}'")
     for key in ("design",) + INTEGERS + FIGURES:
@@ -65,43 +86,58 @@ def parse_summary(path, errors):
     return values
 
 
+def elapsed_lines(path, errors):
+    found = []
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("Elapsed time:"):
+            continue
+        match = ELAPSED.match(line)
+        if match:
+            found.append(match)
+        else:
+            errors.append(f"{path}: unparsed line '{line}'")
+    return found
+
+
 def parse_logs(folder, errors):
     seconds = 0.0
     peak_kb = 0
+    found = []
     for step in STEPS:
         path = folder / f"{step}.log"
         if not path.is_file():
             errors.append(f"{path} is missing")
             continue
-        found = [ELAPSED.match(line) for line in path.read_text(errors="replace").splitlines()]
-        found = [match for match in found if match]
-        if not found:
+        step_found = elapsed_lines(path, errors)
+        if not step_found:
             errors.append(f"{path}: no elapsed time line")
-            continue
-        for match in found:
-            hours, minutes, secs, memory = match.groups()
-            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-            peak_kb = max(peak_kb, int(memory))
+        found += step_found
+    signoff = folder / f"{SIGNOFF_LOG}.log"
+    if not signoff.is_file():
+        errors.append(f"{signoff} is missing")
     # The other logs (I/O placement, resizing, fill) are timed as well
     for path in sorted(folder.glob("*.log")):
-        if path.stem in STEPS:
+        if path.stem in STEPS or path.stem == SIGNOFF_LOG:
             continue
-        for line in path.read_text(errors="replace").splitlines():
-            match = ELAPSED.match(line)
-            if match:
-                hours, minutes, secs, memory = match.groups()
-                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-                peak_kb = max(peak_kb, int(memory))
+        found += elapsed_lines(path, errors)
+    for match in found:
+        hours, minutes, secs, memory = match.groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+        peak_kb = max(peak_kb, int(memory))
     return seconds, peak_kb
 
 
 def check(values, errors, design):
+    if values.get("design", design) != design:
+        errors.append(f"{design}: the sign-off summary is of {values['design']}")
+    if values.get("cells") == 0:
+        errors.append(f"{design}: the layout holds no cells")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             slack = values.get(f"{kind}_ps_{corner}")
             if slack is not None and slack < 0:
                 errors.append(f"{design}: {kind} slack {slack} ps at {corner}")
-    for key in ("unrouted_nets", "drc_violations"):
+    for key in ("ports_without_delay", "unrouted_nets", "drc_violations"):
         if values.get(key, 0) > 0:
             errors.append(f"{design}: {values[key]} {key.replace('_', ' ')}")
 
@@ -124,10 +160,15 @@ def main():
         nickname = f"{design}_layout"
         summary = args.work / "reports" / PLATFORM / nickname / VARIANT / "signoff.txt"
         logs = args.work / "logs" / PLATFORM / nickname / VARIANT
+        final = args.work / "results" / PLATFORM / nickname / VARIANT / "6_final.odb"
         if not summary.is_file():
             errors.append(f"{summary} is missing")
             rows.append(f"{design:<12} no sign-off summary")
             continue
+        if not final.is_file():
+            errors.append(f"{final} is missing")
+        elif summary.stat().st_mtime < final.stat().st_mtime:
+            errors.append(f"{summary} is older than {final}")
         values = parse_summary(summary, errors)
         seconds, peak_kb = parse_logs(logs, errors)
         check(values, errors, design)

@@ -71,13 +71,35 @@ foreach corner $::env(CORNERS) {
 }
 
 # ============================================================================
+# Port delays
+# ============================================================================
+
+# Every port but the clock must carry an input or output delay. The check
+# lists each port without one on its own indented line.
+set ports_report $::env(REPORTS_DIR)/signoff_ports.txt
+set ports_clean [check_setup -verbose -no_input_delay -no_output_delay > $ports_report]
+set ports_missing 0
+set file [open $ports_report r]
+foreach line [split [read $file] "\n"] {
+  if { [string match "  *" $line] } {
+    incr ports_missing
+  }
+}
+close $file
+puts $out [format "%-22s %d" ports_without_delay $ports_missing]
+if { $ports_missing > 0 || !$ports_clean } {
+  lappend errors "$ports_missing ports have no input or output delay, see $ports_report"
+}
+
+# ============================================================================
 # Routing
 # ============================================================================
 
-# Signal nets with two or more pins must carry a wire
+# Nets with two or more pins must carry a wire. Only supply nets are left
+# out, because clock tree synthesis marks the nets it builds as clock nets.
 set unrouted 0
 foreach net [$block getNets] {
-  if { [$net getSigType] != "SIGNAL" } {
+  if { [lsearch -exact {POWER GROUND} [$net getSigType]] >= 0 } {
     continue
   }
   if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
