@@ -382,7 +382,7 @@ poison in one cycle, an invalidate against an MSHR with records, an owner
 freed or hitting after all, every way of a set pinned by rays waiting on
 it, the counts at 8 and 256 rays and the two-way layout build, and found no
 fault in those. The fixes given for C2, C3, C5 and C6 change rules of the
-cache and have not yet had a review of their own. The following table gives
+cache and were reviewed on their own (section 7). The following table gives
 the findings.
 
 .. list-table::
@@ -462,3 +462,64 @@ the findings.
      - Medium
      - The blocked ray is admitted once the pinned ray's miss is read
      - ``dv/unit/bcache`` (case 3)
+
+7 Review of the hold release and the kept record
+================================================
+
+The fixes of C2, C3, C5 and C6 were reviewed by a reviewer new to the
+change, with the requirements and the specification. The reviewer worked
+the following cases cycle by cycle and ran the directed ones on a one-case
+wrapper of the cache testbench (cases 0, 1, 4, 5 and 6, 1,171 runs over
+seeds and memory timings, on the full build and, for case 5, the layout
+build) and the waiters proof:
+
+* the owner ending its turn in the cycle of a claimer's first pass, one
+  cycle before it and one cycle after it (case 5 with the claimer moved
+  from three cycles before the turn end to three after)
+* the owner's last pass blocking on a brick set in the cycle its turn ends
+* a fill or a poison in the first-pass and in the last-pass cycle of a
+  group that met a live record
+* the old MSHR freed and reallocated between the two passes of a group,
+  which cannot happen because a filled record pins its MSHR and the passes
+  are one cycle apart
+* a FINISH of the picked ray before, in and after the pick cycle, and its
+  slot freed
+* two sets ending turns in one cycle, which cannot happen because both
+  caches share one owner
+* a full MSHR file with a reservation in the cycle a turn ends
+
+No fault was found. The following table gives the weaknesses that the
+review left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 20 22
+
+   * - Row
+     - Weakness
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - ``hold_valid_o`` is now combinational from the slot-free input and
+       the brick-stage compare into the MSHR grant path. The waiters alone
+       meet 2.5 ns with +958 ps on that path, but the path through the
+       MSHR file into the other units is timed only by ``make synth``
+     - Low
+     - None in this release
+     - Known issue
+   * - E2
+     - The waiters proof leaves the hold outputs unconnected and drives the
+       blocks freely, so the C2 class of hang is covered in simulation
+       only
+     - Low
+     - None in this release
+     - ``dv/unit/bcache`` (case 5)
+   * - E3
+     - The specification's row for a group missing on several lines of one
+       cache said that a group meeting an earlier wait made the ray ready at
+       once
+     - Low
+     - The row gives the kept wait and the wake-up by its fill
+     - Reading
+

@@ -740,8 +740,10 @@ lines of one cache                              taken from the first pass of the
                                                 that pass is free). Its other missing lanes
                                                 stay pending and look up again when it is
                                                 woken. A group that would wait while the ray
-                                                still holds the line of an earlier wait makes
-                                                the ray ready at once
+                                                still holds the wait of an earlier group
+                                                keeps that wait. The ray is made ready at
+                                                once if that wait's line has filled, and is
+                                                otherwise woken by its fill
 Wake-up in the cycle a ray's pass group returns The ray becomes ready, never parked for ever
 Wake-up for a slot that was freed               Ignored; the next ray in the slot is unaffected
 Invalidate against a fill in flight             The fill is discarded and its waiters replay;
@@ -761,7 +763,8 @@ live MSHRs or filled lines not yet looked up    its set, and while it does, a mi
                                                 owns once. A turn ends when a pass group that
                                                 the owner issues after it became owner finds
                                                 a way, needs none or finds the MSHR file
-                                                full, or when its slot is freed
+                                                full, or when its slot is freed. A miss in the
+                                                cycle in which a turn ends is not held
 Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
                                                 reserved for one waiting ray, round-robin
 Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR
