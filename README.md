@@ -132,13 +132,15 @@ Each line is a missed target, a check not yet run, or a known weakness.
   floor, so two unselected instances within the blend radius of each other
   give a step distance above the true blended one, and a ray can pass
   through the fillet between them.
-- A ray can hang when it claims a set in the cycle in which the set's owner
-  ends its turn with every way already free (design review, C2). A ray whose
-  group allocates an indirection MSHR while it holds a live brick record
-  reissues once per step loop until the brick fill returns (C3). Under a
-  full MSHR file the bound on a way waiter's wait does not hold (C4). Two
-  pick races change only the wake-up order or hold a turn until a slot is
-  freed (C5, C6).
+- Under a full MSHR file the bound on a way waiter's wait does not hold
+  (design review, C4). No directed case reproduces it yet. The fixes of C5
+  and C6 (design review, section 7) have no directed case either and were
+  checked by reading, and the Murphi models do not include the fixes of C2,
+  C3, C5 and C6.
+- The set hold (`hold_valid_o` of chf_bcache_waiters) is combinational from
+  the slot-free input and the brick-stage compare into the MSHR grant path
+  (design review, E1). The waiters alone meet 2.5 ns with +958 ps on that
+  path, and the whole path is timed only by `make synth`.
 - A lane that will replay for a third sub-bank entry still holds off a fill
   beat on its sub-bank, which costs fill latency (design review, B1).
 - The testbench's scene builder caps an instance's world box at 0.97 of the
@@ -160,9 +162,14 @@ Each line is a missed target, a check not yet run, or a known weakness.
   (16 records of 505 bits) because the copy tokens take their record one
   cycle after the index, without a valid bit.
 - chf_bcache's worst setup slack fell from +296 ps to +56 ps with the set
-  owners. The worst path runs from the fill FIFO's read pointer through the
-  fill index encode and the per-slot record compares into the wake-up
-  vector. chf_bcache_waiters is still 38,883 cells.
+  owners, and was +81 ps after the brick and indirection lookups came to
+  share their tag compare stage (`make synth-unit UNIT=chf_bcache`, 202,616
+  cells), on the tree before the hold release of C2. The worst path runs
+  from the fill FIFO's read pointer through the fill index encode and the
+  per-slot record compares into the wake-up vector. chf_bcache as a whole
+  was not synthesized again after the hold release. chf_bcache_waiters on
+  its own is 41,330 cells with +668 ps (`make synth-unit
+  UNIT=chf_bcache_waiters`).
 - The per-unit timing figures above were each taken on the unit's branch
   before the final merge. chf_box and chf_xform were not rerun after their
   lane-table stages moved into chf_epoch_tables.
@@ -174,8 +181,12 @@ Each line is a missed target, a check not yet run, or a known weakness.
   port has a 500 ps delay, so paths between units are timed only by
   `make synth`. `make netlist-check` (the Icarus reset check and a
   top-level test on the netlist) has not been run on the design.
-- The 64-ray layout build's step rate has not been measured since the loop
-  was shortened.
+- The 64-ray layout build (60 general slots) runs 0.557 ray-steps per cycle
+  on the lattice scene of test `perf` with 60 rays in flight and a hit rate
+  of 1.00 (`make perf BUILD=layout`), below the 0.8 that the requirements
+  set for 256 rays in flight. Each ray takes about 108 cycles a step, so 60
+  rays cannot fill the loop. On `overlap.scene`, whose 81 bricks do not fit
+  the 16 KB cache, it runs 0.093 at a hit rate of 0.78.
 - `make formal` proves its properties per unit under assumptions on the
   unit's inputs (test plan, section 10). The t property of chf_cone is a
   bounded proof (BMC, 64 cycles), monotonic t and aperture are proved for
