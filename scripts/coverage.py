@@ -3,13 +3,18 @@
 # coverage.py : merged RTL coverage and cover point report
 # ============================================================================
 
+import os
 import re
+import shutil
 import subprocess
 import sys
 from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+import regress  # noqa: E402
+
 COV = Path("build") / "cov"
 EXCLUSIONS = Path("dv") / "coverage" / "exclusions.txt"
 KNOWN_MISSES = Path("dv") / "coverage" / "known_misses.list"
@@ -18,24 +23,7 @@ FILE_LISTS = [Path("rtl") / "chf_full.f", Path("rtl") / "chf_stripped.f"]
 HARNESS = ("dv/tb/", "dv/top/")
 TARGET = 90.0
 KINDS = ("line", "branch")
-
-
-def read_known_misses(problems):
-    """Units listed as below target, one "unit kind reason" a line."""
-    known = {}
-    if not KNOWN_MISSES.is_file():
-        fail(problems, f"{KNOWN_MISSES} is missing")
-        return known
-    for number, line in enumerate(KNOWN_MISSES.read_text().splitlines(), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
-            continue
-        fields = line.split(None, 2)
-        if len(fields) < 3 or fields[1] not in KINDS:
-            fail(problems, f"{KNOWN_MISSES}:{number}: unparsed line")
-            continue
-        known[(fields[0], fields[1])] = fields[2]
-    return known
+COUNTER_TABLE = "``COVER <name> <count>``"
 
 
 def fail(problems, text):
@@ -43,54 +31,25 @@ def fail(problems, text):
     print(f"FAIL {text}")
 
 
-def list_files(path):
-    files = []
-    for line in path.read_text().splitlines():
-        line = line.strip()
-        if line.startswith("-f "):
-            files += list_files(Path(line[3:].strip()))
-        elif line.endswith(".sv"):
-            files.append(line)
-    return files
-
-
-def data_files(problems):
-    known = set()
-    regress_log = COV / "regress.log"
-    if regress_log.is_file():
-        for line in regress_log.read_text().splitlines():
-            found = re.match(r"KNOWN .*\((\S+\.log)\); known issue", line)
-            if found:
-                known.add(found.group(1))
-    found = []
-    for log in sorted((COV / "log").rglob("*.log")):
-        # Script units check generated files and write no coverage
-        if log.name == "compile.log" or log.parent.name == "script":
+def read_known_misses(problems):
+    """Units below target as "<unit> <kind> <reason>", cover points as "cover <name> <reason>"."""
+    units = {}
+    points = {}
+    if not KNOWN_MISSES.is_file():
+        fail(problems, f"{KNOWN_MISSES} is missing")
+        return units, points
+    for number, line in enumerate(KNOWN_MISSES.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
             continue
-        data = log.with_suffix(".dat")
-        if data.is_file():
-            found.append(data)
-        elif str(log) in known:
-            print(f"NODATA {log} (known failure, aborted before writing coverage)")
+        fields = line.split(None, 2)
+        if len(fields) == 3 and fields[0] == "cover":
+            points[fields[1]] = fields[2]
+        elif len(fields) == 3 and fields[1] in KINDS:
+            units[(fields[0], fields[1])] = fields[2]
         else:
-            fail(problems, f"missing coverage file {data}")
-    if not found:
-        fail(problems, f"no coverage files under {COV / 'log'}")
-    return found
-
-
-def read_points(path, problems):
-    points = []
-    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
-        if number == 1 and line.startswith("# SystemC::Coverage"):
-            continue
-        found = re.fullmatch(r"C '(.*)' (\d+)", line)
-        if not found:
-            fail(problems, f"{path}:{number}: unparsed line")
-            continue
-        fields = dict(item.split("\x02", 1) for item in found.group(1).split("\x01")[1:])
-        points.append((fields, int(found.group(2))))
-    return points
+            fail(problems, f"{KNOWN_MISSES}:{number}: unparsed line")
+    return units, points
 
 
 def read_exclusions(problems):
@@ -112,13 +71,113 @@ def read_exclusions(problems):
     return exclusions
 
 
+def list_files(path):
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("-f "):
+            files += list_files(Path(line[3:].strip()))
+        elif line.endswith(".sv"):
+            files.append(line)
+    return files
+
+
+def expected_logs():
+    """Run logs of the instrumented regression, taken from the same plan as regress.py."""
+    regress.BUILD = COV
+    regress.coverage = True
+    plan = []
+    for directory in sorted((Path("dv") / "unit").glob("*/")):
+        plan += regress.unit_plan(directory.name)
+    plan += regress.top_plan(regress.TOP_BUILDS, regress.top_tests())
+    return [log for name, build, files, top, runs in plan if build != "script"
+            for seed, plusargs, log, post in runs]
+
+
+def data_files(problems):
+    regress_log = COV / "regress.log"
+    known = set()
+    if not regress_log.is_file():
+        fail(problems, f"{regress_log} is missing")
+    else:
+        lines = regress_log.read_text(errors="replace").splitlines()
+        if not any(re.fullmatch(r"\d+ passed, \d+ failed", line) for line in lines):
+            fail(problems, f"{regress_log} has no summary line, the regression did not finish")
+        for line in lines:
+            if line.startswith("FAIL "):
+                fail(problems, f"regression: {line[5:]}")
+            found = re.match(r"KNOWN .*\((\S+\.log)\); known issue", line)
+            if found:
+                known.add(found.group(1))
+
+    # A known failure counts for nothing, with or without a data file
+    found = []
+    for log in expected_logs():
+        data = log.with_suffix(".dat")
+        if str(log) in known:
+            print(f"NOT COUNTED {data} (known failure)")
+        elif data.is_file():
+            found.append(data)
+        else:
+            fail(problems, f"missing coverage file {data}")
+    if not found:
+        fail(problems, f"no coverage files under {COV / 'log'}")
+    return found
+
+
+def read_points(path, problems):
+    points = []
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and line.startswith("# SystemC::Coverage"):
+            continue
+        found = re.fullmatch(r"C '\x01(.*)' (\d+)", line)
+        items = found.group(1).split("\x01") if found else []
+        if not found or not all("\x02" in item for item in items):
+            fail(problems, f"{path}:{number}: unparsed line")
+            continue
+        points.append((dict(item.split("\x02", 1) for item in items), int(found.group(2))))
+    return points
+
+
+def merge(files, problems):
+    merged = COV / "merged.dat"
+    if merged.exists():
+        merged.unlink()
+    if not shutil.which("verilator_coverage"):
+        fail(problems, "verilator_coverage is not on PATH")
+        return None
+    if not files:
+        return None
+    result = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)],
+                            capture_output=True, text=True)
+    if result.returncode != 0 or not merged.is_file():
+        fail(problems, f"verilator_coverage merge failed: {result.stderr.strip()}")
+        return None
+    result = subprocess.run(["verilator_coverage", "--annotate", str(COV / "annotated"),
+                             "--annotate-min", "1", str(merged)], capture_output=True, text=True)
+    if result.returncode != 0:
+        fail(problems, f"verilator_coverage annotate failed: {result.stderr.strip()}")
+    return merged
+
+
 def unit_of(name):
     parts = Path(name).parts
     return parts[1] if len(parts) > 2 else "top"
 
 
+def counter_names(plan, problems):
+    if COUNTER_TABLE not in plan:
+        fail(problems, f"{PLAN} has no table of stress counters")
+        return []
+    section = plan.split(COUNTER_TABLE, 1)[1].split("\n5 ", 1)[0]
+    rows = re.findall(r"^=+ +=+\n(.*?)^=+ +=+\n(.*?)^=+ +=+$", section, re.M | re.S)
+    if not rows:
+        fail(problems, f"{PLAN}: the table of stress counters does not parse")
+        return []
+    return re.findall(r"^([a-z_]+) {2,}", rows[0][1], re.M)
+
+
 def main():
-    import os
     os.chdir(ROOT)
     problems = []
     report = []
@@ -128,19 +187,10 @@ def main():
         report.append(text)
 
     # Merge and annotate
-    files = data_files(problems)
-    merged = COV / "merged.dat"
-    if files:
-        result = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)],
-                                capture_output=True, text=True)
-        if result.returncode != 0 or not merged.is_file():
-            fail(problems, f"verilator_coverage merge failed: {result.stderr.strip()}")
-        else:
-            subprocess.run(["verilator_coverage", "--annotate", str(COV / "annotated"),
-                            "--annotate-min", "1", str(merged)], capture_output=True)
-    points = read_points(merged, problems) if merged.is_file() else []
+    merged = merge(data_files(problems), problems)
+    points = read_points(merged, problems) if merged else []
     exclusions = read_exclusions(problems)
-    known_misses = read_known_misses(problems)
+    known_units, known_points = read_known_misses(problems)
 
     # RTL points, merged over instances, parameter sets and builds
     rtl = {}
@@ -192,7 +242,7 @@ def main():
             grand[kind][1] += total
             share = 100.0 * hit / total if total else 100.0
             cells.append(f"{hit:>6}/{total:<6} {share:6.1f}")
-            reason = known_misses.get((unit, kind))
+            reason = known_units.get((unit, kind))
             if share < TARGET and reason:
                 say(f"KNOWN unit {unit} {kind} coverage {share:.1f}% is below "
                     f"{TARGET:.0f}%; known issue: {reason}")
@@ -207,40 +257,55 @@ def main():
     say(f"{'all':<12} {cells[0]} {cells[1]}")
     say(f"{sum(item[4] for item in exclusions)} points excluded by {len(exclusions)} "
         f"lines of {EXCLUSIONS}")
+    for unit, kind in sorted(known_units):
+        if points and unit not in units:
+            fail(problems, f"{KNOWN_MISSES} names unit {unit}, which has no points")
 
-    # Cover groups and cover properties of the harness
+    # Cover points, each reached or listed with its reason
+    reached = {}
     plan = PLAN.read_text()
-    say()
     for group in sorted(set(re.findall(r"``(cg_\w+)``", plan))):
         bins = {name: count for name, count in cover.items() if name.startswith(group + ".")}
         if not bins:
             fail(problems, f"cover group {group} has no bins in the coverage data")
-            continue
-        unreached = sorted(name for name, count in bins.items() if count == 0)
-        say(f"COVERGROUP {group} {len(bins) - len(unreached)}/{len(bins)} bins reached")
-        for name in unreached:
-            say(f"NOT REACHED {name}")
+        reached.update(bins)
     properties = {name: count for name, count in cover.items() if name.startswith("c_")}
     if not properties:
         fail(problems, "no cover properties in the coverage data")
-    for name, count in sorted(properties.items()):
-        say(f"{'COVER' if count else 'NOT REACHED'} {name} {count}")
+    reached.update(properties)
 
     # Counters printed by the stress test
     counters = defaultdict(int)
     for log in (COV / "log" / "top").rglob("stress_*.log"):
         for found in re.finditer(r"^COVER (\w+) (\d+)$", log.read_text(errors="replace"), re.M):
             counters[found.group(1)] += int(found.group(2))
-    section = plan.split("``COVER <name> <count>``", 1)[-1].split("\n5 ", 1)[0]
-    for name in re.findall(r"^([a-z_]+)\s{2,}", section, re.M):
+    for name in counter_names(plan, problems):
         if name not in counters:
             fail(problems, f"stress counter {name} was not printed by any run")
         else:
-            say(f"{'COVER' if counters[name] else 'NOT REACHED'} {name} {counters[name]}")
+            reached[name] = counters[name]
+
+    say()
+    for name, count in sorted(reached.items()):
+        reason = known_points.get(name)
+        if count:
+            say(f"COVER {name} {count}")
+            if reason:
+                say(f"cover point {name} is reached and still listed in {KNOWN_MISSES}")
+        elif reason:
+            say(f"KNOWN NOT REACHED {name}; known issue: {reason}")
+        else:
+            fail(problems, f"cover point {name} is not reached")
+            report.append(f"NOT REACHED {name}")
+    for name in sorted(set(known_points) - set(reached)):
+        if points:
+            fail(problems, f"{KNOWN_MISSES} names cover point {name}, which is not in the data")
 
     for unit in units:
         for item in missed[unit]:
             report.append(f"MISSED {item}")
+    COV.mkdir(parents=True, exist_ok=True)
+    report = [f"FAIL {text}" for text in problems] + report
     (COV / "report.txt").write_text("\n".join(report) + "\n")
     say(f"coverage: {len(problems)} problems, report in {COV / 'report.txt'}")
     return 1 if problems else 0

@@ -167,6 +167,32 @@ module tb_recip;
       .quotient_o (sat_quotient)
   );
 
+  // Low divisor bits marked zero, as the caller guarantees
+  localparam logic [31:0] ZEROS_MASK = 32'h3;
+
+  logic        zeros_valid;
+  logic [31:0] zeros_divisor;
+  logic [54:0] zeros_numerator;
+  logic        zeros_valid_out;
+  logic [16:0] zeros_quotient;
+
+  chf_recip #(
+      .NUM_W            (55),
+      .DEN_W            (32),
+      .QUO_W            (17),
+      .LATENCY          (RECIP_LATENCY),
+      .NUMERATOR_LATENCY(RECIP_NUMERATOR_LATENCY),
+      .DEN_ZEROS        (ZEROS_MASK)
+  ) u_recip_zeros (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .valid_i    (zeros_valid),
+      .divisor_i  (zeros_divisor),
+      .numerator_i(zeros_numerator),
+      .valid_o    (zeros_valid_out),
+      .quotient_o (zeros_quotient)
+  );
+
   // Small, every numerator against every divisor
   logic                   small_valid;
   logic [SMALL_DEN_W-1:0] small_divisor;
@@ -234,9 +260,11 @@ module tb_recip;
 
   longint unsigned full_ring         [RING];
   longint unsigned sat_ring          [RING];
+  longint unsigned zeros_ring        [RING];
   longint unsigned small_ring        [RING];
   longint unsigned full_expect       [   $];
   longint unsigned sat_expect        [   $];
+  longint unsigned zeros_expect      [   $];
   longint unsigned small_expect      [   $];
   longint unsigned root_expect       [   $];
   longint unsigned small_root_expect [   $];
@@ -281,6 +309,7 @@ module tb_recip;
       cycle            <= 0;
       full_valid       <= 1'b0;
       sat_valid        <= 1'b0;
+      zeros_valid      <= 1'b0;
       small_valid      <= 1'b0;
       root_valid       <= 1'b0;
       small_root_valid <= 1'b0;
@@ -312,6 +341,16 @@ module tb_recip;
       sat_numerator <= 55'(sat_ring[lead]);
       if (cycle < RANDOM_CASES) sat_expect.push_back(divide(numerator, divisor, 17));
 
+      // Marked zero bits
+      divisor = pick_divisor(32) & ~64'(ZEROS_MASK);
+      if (divisor == 0) divisor = 64'(ZEROS_MASK) + 1;
+      numerator = pick_numerator(divisor, 55, 17);
+      zeros_valid   <= cycle < RANDOM_CASES;
+      zeros_divisor <= 32'(divisor);
+      zeros_ring[slot] = numerator;
+      zeros_numerator <= 55'(zeros_ring[lead]);
+      if (cycle < RANDOM_CASES) zeros_expect.push_back(divide(numerator, divisor, 17));
+
       // Small, every pair once
       divisor   = cycle & ((64'd1 << SMALL_DEN_W) - 1);
       numerator = (cycle >> SMALL_DEN_W) & ((64'd1 << SMALL_NUM_W) - 1);
@@ -342,7 +381,7 @@ module tb_recip;
   // Checks
   // ==========================================================================
 
-  longint unsigned checked[5];
+  longint unsigned checked[6];
   longint unsigned corrections[3];
   longint unsigned root_decrements;
   longint unsigned root_increments;
@@ -370,6 +409,7 @@ module tb_recip;
       if (small_valid_out) compare(2, "recip small", 64'(small_quotient), small_expect);
       if (root_valid_out) compare(3, "sqrt full", 64'(root_result), root_expect);
       if (small_root_valid_out) compare(4, "sqrt small", 64'(small_root_result), small_root_expect);
+      if (zeros_valid_out) compare(5, "recip zeros", 64'(zeros_quotient), zeros_expect);
 
       // Correction coverage in the full instance, from its last stage
       if (u_recip_full.u_quotient.valid_q[5] && !u_recip_full.u_quotient.check_1_q.saturate) begin
@@ -400,13 +440,14 @@ module tb_recip;
     wait (cycle == CYCLES);
     repeat (SQRT_LATENCY + 4) @(posedge clk);
 
-    $display("checked: recip full %0d, saturating %0d, small %0d, sqrt full %0d, small %0d",
-             checked[0], checked[1], checked[2], checked[3], checked[4]);
+    $display(
+        "checked: recip full %0d, saturating %0d, zeros %0d, small %0d, sqrt full %0d, small %0d",
+        checked[0], checked[1], checked[5], checked[2], checked[3], checked[4]);
     $display("corrections: +0 %0d, +1 %0d, +2 %0d; root decrements %0d, increments %0d",
              corrections[0], corrections[1], corrections[2], root_decrements, root_increments);
 
-    if (full_expect.size() + sat_expect.size() + small_expect.size() + root_expect.size() +
-        small_root_expect.size() != 0) begin
+    if (full_expect.size() + sat_expect.size() + zeros_expect.size() + small_expect.size() +
+        root_expect.size() + small_root_expect.size() != 0) begin
       errors++;
       $display("ERROR results missing");
     end
