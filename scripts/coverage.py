@@ -24,6 +24,8 @@ HARNESS = ("dv/tb/", "dv/top/")
 TARGET = 90.0
 KINDS = ("line", "branch")
 COUNTER_TABLE = "``COVER <name> <count>``"
+PROCEDURAL = re.compile(r"^\s*(always\w*|initial|final|function|task)\b", re.M)
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/|\"[^\"\n]*\"", re.S)
 
 
 def fail(problems, text):
@@ -225,9 +227,12 @@ def main():
     for name, first, last, reason, used in exclusions:
         if not used:
             fail(problems, f"exclusion {name}:{first}-{last} matches no coverage point")
+    # Plain assignments and instances carry no point, so such a file may have none
     shipped = sorted({name for flist in FILE_LISTS for name in list_files(flist)})
     for name in shipped:
-        if name not in seen_files and not name.endswith("_pkg.sv"):
+        code = COMMENT.sub("", Path(name).read_text())
+        countable = PROCEDURAL.search(code) or "?" in code
+        if name not in seen_files and countable and not name.endswith("_pkg.sv"):
             fail(problems, f"{name} has no coverage points")
 
     # Per unit figures
