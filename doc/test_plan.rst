@@ -987,16 +987,41 @@ operator and of some if statements, and a line point to every other block,
 the arms of the remaining if and case statements among them. Code that no
 build elaborates has no point.
 
-The target fails when a run wrote no data file (a run listed as a known
-failure is reported instead, because an aborted run writes none), a line of
-the merged file does not parse, a file of ``rtl/chf_full.f`` or
-``rtl/chf_stripped.f`` has no point, an exclusion matches no point, a cover
-group of section 4 has no bin or a ``stress`` counter was never printed, or a
-unit is below 90% of its line or branch points. Every exclusion sits in
-``dv/coverage/exclusions.txt`` with its reason. The report lists every cover
-group bin, cover property and ``stress`` counter that was not reached, and
-every missed point. It is written to ``build/cov/report.txt``, and the
-annotated sources to ``build/cov/annotated``.
+The script takes its list of runs from the plan of ``scripts/regress.py``,
+so every build and seed of every unit bench and every top-level test of
+``make test`` must have left a data file. A run that ``build/cov/regress.log``
+reports as a known failure is left out, with or without a data file. The
+target fails in any of these cases:
+
+* ``build/cov/regress.log`` is missing, has no summary line or reports a
+  failing run
+* a run that counts wrote no data file
+* ``verilator_coverage`` is not on the path or fails
+* a line of the merged file does not parse
+* a file of ``rtl/chf_full.f`` or ``rtl/chf_stripped.f`` that holds a
+  procedural block or a conditional operator has no point (``chf_trilin.sv``
+  holds neither, because plain assignments and instances carry no point)
+* an exclusion matches no point
+* a cover group of section 4 has no bin, or a ``stress`` counter of
+  section 4 was never printed
+* a unit is below 90% of its line or branch points, or a cover group bin,
+  cover property or ``stress`` counter is not reached, and
+  ``dv/coverage/known_misses.list`` does not list it with its reason
+
+Every exclusion sits in ``dv/coverage/exclusions.txt`` with its reason. The
+only ones are constant functions, which Verilator runs at elaboration to fill
+a localparam table and never at run time. The report, written to
+``build/cov/report.txt``, holds every failure, the figures per unit, every
+cover point with its count and every missed point. The annotated sources are
+written to ``build/cov/annotated``.
+
+Verilator 5.052 never counts an arm of an if or case statement whose body is
+a return statement, because the return leaves the function before the arm's
+counter. This was shown on a small function whose returning arms are taken.
+Such arms stay in the figures as missed points, so the figures of the units
+that contain them are lower bounds. They are ``access`` and ``ring_mask`` of
+chf_regs, ``ring_mask`` of chf_epoch and ``record_dropped`` of
+chf_bcache_waiters.
 
 The tests ``reads_full`` and ``abort_close`` target the two cases that the
 regression had not reached: 32 reads outstanding (``c_reads_full``) and an
@@ -1005,23 +1030,81 @@ ABORT in the cycle in which its job closes admission.
 11.1 Status
 -----------
 
-No run of ``make coverage`` has finished yet, so this section gives no line
-or branch figure and no measured status of the cover points. The first run
-(JOBS=4, on a host shared with other builds) passed the 1,800-second compile
-limit of ``scripts/regress.py`` on both top-level builds, and it was stopped
-before its unit benches had finished. ``reads_full`` and
-``abort_close`` have not been run. Until a run finishes, the status of the
-cover points is the one given in section 9.
+No run of ``make coverage`` has completed. A run of ``make coverage JOBS=4``
+on the tree before the recip bench change, on a host shared with seven
+other builds at a load average near 25, stopped both chf_bcache bench builds
+at the 1,800-second compile limit of ``scripts/regress.py``, so the
+regression fails before ``scripts/coverage.py`` runs. @@TOP@@
 
-The following table gives the cost of coverage instrumentation, measured on
-the ``box`` unit testbench (one build, three seeds) with ``scripts/regress.py``.
+The figures below therefore come from the unit suites alone. Each unit was
+run with ``python3 scripts/regress.py --unit <unit> --coverage --jobs 2``
+into ``build/cov``, on every build and seed of its lists, and the data were
+counted by ``python3 scripts/coverage.py``, which fails on the missing
+top-level runs and cover points. The chf_bcache bench was built by hand with
+the same Verilator options except ``-CFLAGS -O1``, in the full build only,
+and run on seeds 1 to 3. A merged figure adds the hits of the top-level
+suite, and also the points of any parameter set that only the top level
+builds.
 
-=============================== ============ =============
-Quantity                        make test    make coverage
-=============================== ============ =============
-CPU time, build and runs        55 s         80 s
-CPU time of the runs            2.4 s        2.6 s
-=============================== ============ =============
+The following table gives the unit-suite figures after the exclusions.
+
+============ ================ ================ =====================================
+Unit         Lines            Branches         Missed points
+============ ================ ================ =====================================
+chf_bcache   149/149 (100%)   259/266 (97.4%)  Five assertion-section compares, the
+                                               fill-wait count held while the fill is
+                                               forced, a returning arm
+chf_box      47/47 (100%)     48/48 (100%)
+chf_cone     18/18 (100%)     36/36 (100%)
+chf_epoch    34/34 (100%)     37/38 (97.4%)    Returning arm of ``ring_mask``
+chf_fold     35/35 (100%)     47/48 (97.9%)    Repeated-candidate flag of an assertion
+chf_mem      39/39 (100%)     52/52 (100%)
+chf_rayq     139/140 (99.3%)  220/220 (100%)   Default arm of the slot state
+chf_regs     75/79 (94.9%)    66/70 (94.3%)    Returning arms of ``access`` and
+                                               ``ring_mask``
+chf_result   21/22 (95.5%)    48/48 (100%)     Default arm of the status state
+chf_trilin   23/23 (100%)     4/4 (100%)       (``chf_trilin.sv`` has no point)
+chf_xform    22/22 (100%)     2/2 (100%)
+common       82/82 (100%)     66/66 (100%)     14 points of constant functions
+                                               excluded
+macros       10/10 (100%)     20/20 (100%)
+top          not measured     not measured     Reached by the top-level suite only
+============ ================ ================ =====================================
+
+Every unit that was measured meets the target of 90% of its lines and of its
+branches. The layout build of the chf_bcache bench, the top level
+(``chf_top.sv``) and every cover group, cover property and ``stress``
+counter of section 4 have not been measured, because they need the
+top-level suite under coverage. ``reads_full`` and ``abort_close`` have
+therefore not been run under coverage either, and the status of the cover
+points stays the one given in section 9.
+
+The recip bench gained an instance with two divisor bits marked zero
+(``DEN_ZEROS``), which reaches the two arms of ``chf_recip`` that skip a
+marked bit. No instance in the design marks a divisor bit of ``chf_recip``.
+
+The following table gives the measured cost.
+
+=========================================== ========================================
+Run                                         Wall time
+=========================================== ========================================
+Unit suites except chf_bcache, one unit at  23 minutes (build 28 to 151 s a bench)
+a time, ``--jobs 2``
+chf_bcache bench, full build, ``-O1``       1,240 s build, 61 to 66 s a seed
+chf_bcache bench, ``make coverage JOBS=4``, Stopped at the 1,800 s compile limit
+``-O2``
+Other unit benches, ``make coverage         225 to 428 s a bench build
+JOBS=4``
+@@TOPCOST@@
+=========================================== ========================================
+
+The rayq bench measures the effect of the C++ optimization level on a
+coverage build at that load: 189 s to build at ``-O2`` and 72 s at
+``-O1``, against 1.1 s and 1.5 s for seed 1. A time-out also leaves the
+compiler running, because only the Verilator process is stopped.
+
+On the box bench, coverage raised the CPU time of the build and runs from
+55 s to 80 s, and that of the runs alone from 2.4 s to 2.6 s.
 
 ``make coverage`` runs the lists of ``make test`` and stops on any failing
 test, so CI can run it in place of ``make test``. The cost of coverage in CI
