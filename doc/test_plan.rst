@@ -999,14 +999,18 @@ target fails in any of these cases:
 * ``verilator_coverage`` is not on the path or fails
 * a line of the merged file does not parse
 * a file of ``rtl/chf_full.f`` or ``rtl/chf_stripped.f`` that holds a
-  procedural block or a conditional operator has no point (``chf_trilin.sv``
-  holds neither, because plain assignments and instances carry no point)
+  procedural block or a conditional operator outside its assertion section
+  has no point
 * an exclusion matches no point
 * a cover group of section 4 has no bin, or a ``stress`` counter of
   section 4 was never printed
 * a unit is below 90% of its line or branch points, or a cover group bin,
   cover property or ``stress`` counter is not reached, and
   ``dv/coverage/known_misses.list`` does not list it with its reason
+
+Plain assignments and instances carry no point, and Verilator folds a
+parameter check in an initial block at elaboration, leaving no point either.
+``chf_trilin.sv`` and ``chf_top.sv`` hold nothing else, so they may have none.
 
 Every exclusion sits in ``dv/coverage/exclusions.txt`` with its reason. The
 only ones are constant functions, which Verilator runs at elaboration to fill
@@ -1068,12 +1072,13 @@ chf_xform    22/22 (100%)     2/2 (100%)
 common       82/82 (100%)     66/66 (100%)     14 points of constant functions
                                                excluded
 macros       10/10 (100%)     20/20 (100%)
-top          not measured     not measured     Reached by the top-level suite only
+top          not measured     not measured     ``chf_top.sv`` is expected to have no
+                                               point
 ============ ================ ================ =====================================
 
 Every unit that was measured meets the target of 90% of its lines and of its
-branches. The layout build of the chf_bcache bench, the top level
-(``chf_top.sv``) and every cover group, cover property and ``stress``
+branches. The layout build of the chf_bcache bench, the top level and
+every cover group, cover property and ``stress``
 counter of section 4 have not been measured, because they need the
 top-level suite under coverage. ``reads_full`` and ``abort_close`` have
 therefore not been run under coverage either, and the status of the cover

@@ -26,6 +26,7 @@ KINDS = ("line", "branch")
 COUNTER_TABLE = "``COVER <name> <count>``"
 PROCEDURAL = re.compile(r"^\s*(always\w*|initial|final|function|task)\b", re.M)
 COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/|\"[^\"\n]*\"", re.S)
+CHECKS = re.compile(r"`ifndef SYNTHESIS.*?`endif", re.S)
 
 
 def fail(problems, text):
@@ -227,10 +228,11 @@ def main():
     for name, first, last, reason, used in exclusions:
         if not used:
             fail(problems, f"exclusion {name}:{first}-{last} matches no coverage point")
-    # Plain assignments and instances carry no point, so such a file may have none
+    # Plain assignments, instances and parameter checks carry no point, so a
+    # file of them alone may have none
     shipped = sorted({name for flist in FILE_LISTS for name in list_files(flist)})
     for name in shipped:
-        code = COMMENT.sub("", Path(name).read_text())
+        code = CHECKS.sub("", COMMENT.sub("", Path(name).read_text()))
         countable = PROCEDURAL.search(code) or "?" in code
         if name not in seen_files and countable and not name.endswith("_pkg.sv"):
             fail(problems, f"{name} has no coverage points")
