@@ -573,6 +573,24 @@ The sample hit rate of section 3.5 is 1 - MISSES over LOOKUPS. A lookup that
 replays for a conflict counts in LOOKUPS and not in HITS, so the tests print
 HITS over LOOKUPS beside it as the served rate.
 
+5.2 Layout build
+----------------
+
+``make perf BUILD=layout`` runs the same list on the layout build, whose
+CONFIG reads 0x07204840 (64 ray slots, four sampler lanes, two cache ways,
+16 MSHRs, four epoch slots). The harness takes the build from CONFIG, and no
+entry of the list depends on the slot count, so the list needs no entry of
+its own. Four slots are reserved, so at most 60 rays are in flight.
+
+The lattice scene of ``perf`` and ``commit_perf`` has 24 bricks and fits the
+16 KB cache, so these tests measure the step rate of 60 rays in flight at the
+200-cycle memory latency with every lookup a hit. The 81 bricks of
+``perf.scene`` and ``overlap.scene`` do not fit, so the runs on those cases
+miss on a fifth to a quarter of their lookups and fall outside the condition of
+the step-rate target. The TARGET lines compare with the figures of the
+requirements, which are stated for 256 rays in flight, so a MISSED line of
+the layout build reports the rate and is not a failure of the test.
+
 6 Scene cases
 =============
 
@@ -699,43 +717,59 @@ reading below.
 
 Every test of ``tests.list`` was run by ``make test`` against the current
 top level of the full and the stripped build, and every one passes. The
-following table gives the measurements of ``perf.list`` in the full build,
-taken by ``make perf``.
+following table gives the measurements of ``perf`` and ``commit_perf`` on
+the full and the layout build, taken by ``make perf`` and
+``make perf BUILD=layout`` with the seeds of ``perf.list``.
 
-=========================== ===========
-Metric                      Value
-=========================== ===========
-steps_per_cycle             1.00
-passes_per_step             1.00
-hit_rate                    1.00
-rays_in_flight              252
-commit_wait                 4
-commit_wait_loaded          4
-commit_throughput_ratio     0.996
-=========================== ===========
+=========================== =========== ===========
+Metric                      Full        Layout
+=========================== =========== ===========
+steps_per_cycle             1.00        0.557
+passes_per_step             1.00        1.00
+hit_rate                    1.00        1.00
+steps_per_ray               24.3        24.1
+rays_in_flight              252         60
+commit_wait                 4           4
+commit_wait_loaded          4           4
+commit_throughput_ratio     0.996       1.008
+=========================== =========== ===========
+
+The layout build's rate is 0.557 with seeds 2 and 3 as well, run from the
+same binary with ``+test=perf +rays=4096``. Sixty rays at 0.557 steps per
+cycle give about 108 cycles from one step of a ray to its next, which
+points to the length of the step loop, not the issue rate, as the limit of
+that build. The loop length was not measured on its own.
 
 The following table gives the measurements of ``overlap_perf`` and
-``overlap_commit`` in the full build, taken by ``make perf``. Every pass
+``overlap_commit``, taken by the same commands. In the full build every pass
 issues in its own cycle and the unit issues one pass per cycle, so the rate
-is the inverse of the passes per step. The window has no miss, no fill and
-no full MSHR file.
+is the inverse of the passes per step, and the window has no miss, no fill
+and no full MSHR file. In the layout build the 81 bricks of the case exceed
+the cache, and most replayed lanes are misses or fill displacements.
 
-=================================== ===========
-Metric                              Value
-=================================== ===========
-steps_per_cycle (counters)          0.936
-steps_per_cycle (probe)             0.936
-selected candidates 5 or more       3.0%
-passes per step                     1.07
-replay groups per step              0.038
-replayed lanes per step, sub-bank   0.038
-hit_rate (1 - MISSES / LOOKUPS)     1.000
-served_rate (HITS / LOOKUPS)        0.987
-slots occupied, mean                251.7
-commit_latency                      6 cycles
-commit_wait                         4
-commit_throughput_ratio             0.993
-=================================== ===========
+=================================== =========== ===========
+Metric                              Full        Layout
+=================================== =========== ===========
+steps_per_cycle (counters)          0.940       0.093
+steps_per_cycle (probe)             0.940       0.093
+selected candidates 5 or more       3.0%        3.1%
+passes per step                     1.06        3.14
+replay groups per step              0.034       2.11
+replayed lanes per step, miss       0.000       1.33
+replayed lanes per step, fill       0.000       1.72
+replayed lanes per step, sub-bank   0.034       0.21
+hit_rate (1 - MISSES / LOOKUPS)     1.000       0.780
+served_rate (HITS / LOOKUPS)        0.988       0.461
+slots occupied, mean                251.7       60.0
+commit_latency                      6 cycles    6 cycles
+commit_wait                         4           4
+commit_throughput_ratio             0.983       1.049
+=================================== =========== ===========
+
+Test ``scene`` with ``+measure`` on ``perf.scene`` gives 0.876 steps per
+cycle over the whole run in the full build (1.01 passes and 0.014 replays
+per step, hit rate 0.992), and 0.189 in the layout build (1.77 passes and
+0.76 replays per step, hit rate 0.745).
 
 The probe sees the epoch slot taken 2 cycles after the COMMIT write's
 response, and COMMIT_WAIT counts from there.
@@ -749,20 +783,13 @@ Against the float64 model, 99.56% of the 4,096 rays of ``mixed`` and
 same branch of section 7.3, and 6 part at t below 0.3 through a difference of
 1 to 2% in d. ``shapes_small`` gives 93 of 96 (96.9%), and its three misses
 part at t near 0.1 with d / (2 d_prev) below 0.5, so the rule at
-d = 2 d_prev is not their cause. A coverage build of the regression reaches
-every cover group bin and every cover property except ``c_reads_full``, so
-no test has yet had 32 reads outstanding.
+d = 2 d_prev is not their cause. Section 11 gives the cover points that
+``make coverage`` reached.
 
-The tests of sections 3.5 and 3.6 were run on both builds. ``outside_grid``,
-``set_thrash`` and ``reserve_done`` pass. ``retire_order``, ``commit_full``
-and every seed of ``stress`` fail on the current top level, which reports
-retirements out of sequence order and before the results are accepted,
-admits the first ray of a new epoch 451 cycles after the COMMIT response
-when every ray slot is busy, and does not read ahead the first ray record
-of a waiting job. ``stress`` also
-finds a job that names a retired epoch and is aborted before fetch
-completing as ABORTED instead of EPOCH_RETIRED. Each of these tests stays
-in the regression as a known failure.
+The tests of sections 3.5 and 3.6 pass on both builds in ``make test``,
+among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
+``retire_order``, ``commit_full`` and every seed of ``stress``. No test is
+listed as a known failure.
 
 10 Formal proofs
 ================
@@ -821,8 +848,9 @@ without a result and is its only pass                                  yices    
 in flight, one DONE write-back per
 admission, a slot offered again only
 after its free (``f_issue_open_ray``,
-``f_one_result``, ``f_free_slot_settled``
-and the slot-state lemmas)
+``f_one_result``,
+``f_free_slot_settled`` and the
+slot-state lemmas)
 Every pass carries the admission epoch:  chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
 the static RAM holds it for every open                                 yices       full proof
 slot, its first read stage and its
@@ -1149,26 +1177,40 @@ The script copies ``rtl/`` and ``dv/`` under ``build/mutants/<id>``, replaces
 the old text by the new text and builds the killing bench with
 ``-CFLAGS -O1``. The old text must match exactly one whole line of its
 file, so an edit of that line makes the check fail rather than skip it.
-Every bench is first built and run on the unmutated sources with the same
-seed, and it must pass there.
+
+Every bench is first built once on the unmutated sources, and each killing
+test and seed must pass there. A mutant's tree starts from a copy of that
+build's objects. After Verilator has run on the mutated sources, every
+generated file equal to its unmutated version gets back its old time stamp,
+so make compiles only the files that the fault changed. The generated files
+are not grouped into larger compile units (``--output-groups 0``), because
+a group is rebuilt when any one of its files changes. A fault that changes
+a class header still rebuilds every file that includes it, which is most of
+the top-level bench for M24.
+
+The eqy proof and the top-level bench start first, and the mutants of a
+bench are queued as soon as its unmutated build is done. ``--jobs`` sets the
+number of builds and runs side by side, each with one compile job. Every
+build, run and proof is started in a process group of its own. The group is
+killed on a time-out and when the script is stopped, so no compiler or
+solver is left running.
 
 A mutant is killed when the run prints a failing check, a failed assertion
 or the cycle watchdog of the bench. A build error, a wall-clock time-out of
-``MUTANT_TIMEOUT`` seconds (300 by default), a crash and a model that does
-not settle are failures of the target, not kills. The target passes when
-every mutant is killed, or at most two are waived, each with its reason in
-the result column.
+``MUTANT_TIMEOUT`` seconds (300 by default), a compile time-out of 1,800
+seconds, a crash and a model that does not settle are failures of the
+target, not kills. The target passes when every mutant is killed or proved
+equivalent, with at most two waived, each with its reason in the result
+column. ``scripts/mutants.py --only M04,M24`` runs the listed mutants with
+their baselines.
 
 12.3 Results
 ------------
 
-These results were taken on the tree on which the table was drawn, before
-the scheduler, cache, register file and lane-table changes were merged. The
-line of M23 then left the RTL, and M23 was drawn again from the data pool of
-the merged tree (the command is in the table's header). Its kill has not yet
-been run, and no mutant has yet been run on the merged tree. Every mutant
-except M24 and M29 is killed on a unit bench. The following table counts
-the mutants by killing test, with M23 counted at its new test.
+``make mutants JOBS=2`` was run on the merged tree with the table as it
+stands, and it passed: 29 mutants are killed, M29 is proved equivalent, and
+none is waived. Every baseline passes. The following table counts the
+mutants by killing test.
 
 =================== ======= ======= ==========================================
 Killing test        Control Data    Kind of kill
@@ -1178,7 +1220,7 @@ unit/result         4       1       Failing checks, result queue assertions
 unit/bcache         1       5       Failing checks, MSHR and pin assertions
 unit/regs           1       1       Failing checks
 unit/fold           1       1       Failing checks
-unit/box            1       0       Failing checks
+unit/box            1       0       Lane bound assertion
 unit/xform          0       1       Failing checks
 unit/cone           1       0       Failing checks
 unit/ram            1       0       Failing checks
@@ -1186,29 +1228,35 @@ top/ring_pair       0       1       Cycle watchdog
 eqy                 0       1       Proved equivalent
 =================== ======= ======= ==========================================
 
+M23 was drawn again after its first line left the RTL (the command is in the
+table's header). On the merged tree it is killed by ``unit/bcache`` with
+failing sample checks.
+
 M24 takes the job slot from the ring index instead of the job counter. The
-two agree in their low bits on every ring of four or more entries, so the
-rayq bench (a ring of 16) passes with seeds 1 to 5. ``ring_pair`` was added
-for it, on a ring of two entries.
+two agree in their low bits on every ring of four or more entries, so on the
+tree on which the table was drawn the rayq bench (a ring of 16) passed with
+seeds 1 to 5. ``ring_pair`` was added for it, on a ring of two entries. It passes on the unmutated sources, and
+with M24 it stops on the cycle watchdog at 400,000 cycles.
 
 M29 changes the default of a structure whose fields are all assigned after
 it. The script proves it equivalent with eqy (``sat`` at depth 5) on
-``chf_rayq_sched``, with the macro models as black boxes. The proof splits
-the module into 14,420 partitions and took 11.6 minutes at the load given
-below (7 CPU-minutes), so it is started first. No mutant is waived.
-
-``ring_pair`` on the unmutated sources passes, and with M24 it stops on the
-cycle watchdog at 400,000 cycles.
+``chf_rayq_sched``, with the macro models as black boxes. The proof has
+3,355 partitions and took 11.8 minutes of wall time and 8.2 minutes of
+process time.
 
 12.4 Run time
 -------------
 
-One full run of ``make mutants JOBS=2`` took 76.5 minutes on a shared
-machine at a load average of about 30, using 53 CPU-minutes. It ran the
-table before ``ring_pair`` was added, so M24 and M29 both ran against
-``unit/rayq`` and both survived there. Then ``scripts/mutants.py --only``
-ran M24 against ``ring_pair`` with M04 and both baselines (killed, 9.1
-minutes with 2 jobs) and the eqy proof of M29 (equivalent, 11.6 minutes
-with 1 job). The final table has not been run in one piece, and no run on
-eight free cores has been measured, so the figure of about 10 minutes on
-eight cores is not yet shown.
+The run of section 12.3 took 47.4 minutes of wall time with 2 jobs and used
+82.5 CPU-minutes, on a shared machine at a load average of about 25 on
+eight cores. The bcache bench accounts for the largest share, because it
+holds several cache instances and its unmutated build compiles 64 generated
+files, and each of its mutants verilates the whole bench again (about 70
+CPU-seconds) before compiling the files it changed.
+
+Without the reuse and the split compile units, a run on the same tree and
+at the same load passed the 1,800-second compile limit on the unmutated
+bcache bench, whose 78 MB of generated C++ was then compiled as one unit.
+No run has been measured on an unloaded machine, so the time on eight free
+cores and on a two-core machine is not yet shown. From the CPU time, a
+two-core machine needs at least 41 minutes.

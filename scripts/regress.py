@@ -6,16 +6,75 @@
 import argparse
 import concurrent.futures
 import os
+import signal
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path("build")
 TOP_BUILDS = ["full", "stripped"]
-COMPILE_TIMEOUT = 1800
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# The counters make the largest benches' C++ too slow to compile at -O2 in
+# a few large groups, so coverage builds use -O1 and one object per file.
+COVERAGE_CFLAGS = ["-CFLAGS", "-O1", "--output-groups", "0"]
 coverage = False
+compile_timeout = 1800
+
+
+LIVE = {}
+LIVE_LOCK = threading.Lock()
+stopping = False
+
+
+def run_group(command, timeout, out=None):
+    """Runs a command as the leader of its own process group. Returns the exit code, or
+    None when the group was killed on a time-out, and stdout and stderr when out is not
+    given."""
+    with LIVE_LOCK:
+        if stopping:
+            return None, "", ""
+        process = subprocess.Popen(command, stdout=out or subprocess.PIPE,
+                                   stderr=subprocess.STDOUT if out else subprocess.PIPE,
+                                   text=True, start_new_session=True)
+        LIVE[process.pid] = process
+    timed_out = False
+    try:
+        output, errors = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        timed_out = True
+    finally:
+        # Verilator's make, the compiler and a testbench's helpers run below the leader,
+        # so the whole group is killed, not only the process that was started
+        if timed_out or process.returncode is None:
+            kill_group(process)
+            process.communicate()
+        with LIVE_LOCK:
+            LIVE.pop(process.pid, None)
+    if timed_out:
+        return None, "", ""
+    return process.returncode, output or "", errors or ""
+
+
+def kill_group(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def interrupt(number, frame):
+    """Every run sits in a session of its own and misses the terminal's signals, so
+    the groups still running are killed before the script exits."""
+    global stopping
+    with LIVE_LOCK:
+        stopping = True
+        for process in LIVE.values():
+            kill_group(process)
+    print(f"stopped by signal {number}, every running process group killed", flush=True)
+    os._exit(128 + number)
 
 
 def read_list(path, default):
@@ -45,19 +104,17 @@ def compile_bench(name, build, files, top, jobs):
     command = [
         "verilator", "--binary", "--timing", "--assert",
         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-        "-CFLAGS", "-O2", "-j", str(jobs),
+        *(COVERAGE_CFLAGS if coverage else ["-CFLAGS", "-O2"]), "-j", str(jobs),
         "--Mdir", str(mdir), "--top-module", top, "-o", top,
         "-f", str(flist), "-f", str(files),
     ]
     if coverage:
         command += COVERAGE_FLAGS
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=COMPILE_TIMEOUT)
-    except subprocess.TimeoutExpired:
+    with log.open("w") as out:
+        status, _, _ = run_group(command, compile_timeout, out)
+    if status is None:
         return None, "compile time-out"
-    if result.returncode != 0:
+    if status != 0:
         return None, f"compile failed, see {log}"
     return mdir / top, None
 
@@ -73,15 +130,13 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
         ]
         if coverage:
             command.append(f"+verilator+coverage+file+{log.with_suffix('.dat')}")
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-    except subprocess.TimeoutExpired:
+    with log.open("w") as out:
+        status, _, _ = run_group(command, timeout, out)
+    if status is None:
         return f"time-out after {timeout} s"
     lines = log.read_text(errors="replace").splitlines()
-    if result.returncode != 0:
-        return f"exit code {result.returncode}"
+    if status != 0:
+        return f"exit code {status}"
     for marker in ("TEST FAILED", "%Error", "%Fatal"):
         if any(marker in line for line in lines):
             return f"output contains {marker}"
@@ -89,18 +144,16 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
         return "no TEST PASSED line"
     if post:
         # A check that reads the run's output files, such as a result dump
-        try:
-            result = subprocess.run(["bash", "-c", post], capture_output=True, text=True,
-                                    timeout=timeout)
-        except subprocess.TimeoutExpired:
+        status, output, errors = run_group(["bash", "-c", post], timeout)
+        if status is None:
             return "post check time-out"
         with log.open("a") as out:
-            out.write(result.stdout + result.stderr)
-        lines = result.stdout.splitlines()
+            out.write(output + errors)
+        lines = output.splitlines()
         for line in lines:
             if line.startswith(("METRIC", "TARGET")):
                 print(line, flush=True)
-        if result.returncode != 0 or "TEST PASSED" not in [line.strip() for line in lines]:
+        if status != 0 or "TEST PASSED" not in [line.strip() for line in lines]:
             return "post check failed"
     return None
 
@@ -168,28 +221,35 @@ def execute(plan, jobs, timeout):
     known = known_failures()
     compile_jobs = max(1, min(len(plan), jobs // 2))
 
-    # Compiles run side by side, each with its share of the cores
-    with concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as pool:
-        binaries = [pool.submit(compile_bench, name, build, files, top,
-                                max(1, jobs // compile_jobs))
-                    for name, build, files, top, runs in plan]
-        binaries = [future.result() for future in binaries]
-
-    futures = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for (name, build, files, top, runs), (binary, problem) in zip(plan, binaries):
+    # The top-level benches are the longest builds, so they start first, and
+    # the runs of a bench start as soon as its build is done.
+    order = sorted(range(len(plan)), key=lambda index: plan[index][0] != "top")
+    results = [[] for _ in plan]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as run_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=compile_jobs) as compile_pool:
+        builds = {}
+        for index in order:
+            name, build, files, top, runs = plan[index]
+            future = compile_pool.submit(compile_bench, name, build, files, top,
+                                         max(1, jobs // compile_jobs))
+            builds[future] = index
+        for future in concurrent.futures.as_completed(builds):
+            index = builds[future]
+            name, build, files, top, runs = plan[index]
+            binary, problem = future.result()
             print(f"BUILD {name} {build}", flush=True)
             for seed, plusargs, log, post in runs:
                 test = plusargs[0].split("=", 1)[1] if plusargs and plusargs[0].startswith("+test=") else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
                 reason = known.get((name, build, test)) or known.get((name, "*", test))
                 if binary is None:
-                    futures.append((label, log, None, problem, reason))
+                    results[index].append((label, log, None, problem, reason))
                 else:
-                    futures.append((label, log, pool.submit(run_bench, binary, seed,
-                                                            plusargs, log, timeout, post),
-                                    None, reason))
-        for label, log, future, problem, reason in futures:
+                    results[index].append((label, log, run_pool.submit(run_bench, binary, seed,
+                                                                       plusargs, log, timeout,
+                                                                       post),
+                                           None, reason))
+        for label, log, future, problem, reason in [run for runs in results for run in runs]:
             if future is not None:
                 problem = future.result()
             if problem is None:
@@ -208,6 +268,7 @@ def execute(plan, jobs, timeout):
 
 
 def main():
+    global BUILD, compile_timeout, coverage
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", help="run one unit test directory")
     parser.add_argument("--top", help="run one top-level test")
@@ -218,12 +279,15 @@ def main():
     parser.add_argument("--plusargs", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--compile-timeout", type=int, default=compile_timeout)
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage into build/cov")
     args = parser.parse_args()
     os.chdir(ROOT)
+    signal.signal(signal.SIGINT, interrupt)
+    signal.signal(signal.SIGTERM, interrupt)
+    compile_timeout = args.compile_timeout
     if args.coverage:
-        global BUILD, coverage
         BUILD = Path("build") / "cov"
         coverage = True
 
