@@ -1062,21 +1062,29 @@ ABORT in the cycle in which its job closes admission.
 11.1 Status
 -----------
 
-No run of ``make coverage`` has completed. A run of ``make coverage JOBS=4``
-on the tree before the recip bench change, on a host shared with seven
-other builds at a load average near 25, stopped both chf_bcache bench builds
-at the 1,800-second compile limit of ``scripts/regress.py``, so the
-regression fails before ``scripts/coverage.py`` runs. @@TOP@@
+No run of ``make coverage`` has completed. A first run of ``make coverage
+JOBS=4``, on a host shared with seven other builds at a load average near
+25, stopped both chf_bcache bench builds at the 1,800-second compile limit
+of ``scripts/regress.py``, and the compilers went on running after the
+time-out. The top-level builds had not finished after 24 minutes when the
+run was stopped. ``scripts/regress.py`` now builds coverage benches at
+``-O1`` with one object per generated file and kills the whole process group
+on a time-out. A second run with those builds (``make coverage JOBS=6``) had
+not finished when the figures below were taken.
 
 The figures below therefore come from the unit suites alone. Each unit was
 run with ``python3 scripts/regress.py --unit <unit> --coverage --jobs 2``
 into ``build/cov``, on every build and seed of its lists, and the data were
 counted by ``python3 scripts/coverage.py``, which fails on the missing
-top-level runs and cover points. The chf_bcache bench was built by hand with
-the same Verilator options except ``-CFLAGS -O1``, in the full build only,
-and run on seeds 1 to 3. A merged figure adds the hits of the top-level
-suite, and also the points of any parameter set that only the top level
-builds.
+top-level runs and cover points. The benches of chf_box, chf_cone, chf_fold
+and of the common min tree, delay and reciprocal were run on the present
+tree, and the other units on the tree before the last cache, min tree and
+reciprocal changes, whose RTL those changes leave alone. The chf_bcache
+figures are of that earlier tree, built by hand with the same Verilator
+options except ``-CFLAGS -O1``, in the full build only and on seeds 1 to 3,
+so they do not count ``chf_bcache_compare.sv``. A merged figure adds the hits
+of the top-level suite, and also the points of any parameter set that only
+the top level builds.
 
 The following table gives the unit-suite figures after the exclusions.
 
@@ -1097,7 +1105,7 @@ chf_regs     75/79 (94.9%)    66/70 (94.3%)    Returning arms of ``access`` and
 chf_result   21/22 (95.5%)    48/48 (100%)     Default arm of the status state
 chf_trilin   23/23 (100%)     4/4 (100%)       (``chf_trilin.sv`` has no point)
 chf_xform    22/22 (100%)     2/2 (100%)
-common       82/82 (100%)     66/66 (100%)     14 points of constant functions
+common       72/72 (100%)     56/56 (100%)     14 points of constant functions
                                                excluded
 macros       10/10 (100%)     20/20 (100%)
 top          not measured     not measured     ``chf_top.sv`` is expected to have no
@@ -1109,32 +1117,31 @@ branches. The layout build of the chf_bcache bench, the top level and
 every cover group, cover property and ``stress``
 counter of section 4 have not been measured, because they need the
 top-level suite under coverage. ``reads_full`` and ``abort_close`` have
-therefore not been run under coverage either, and the status of the cover
-points stays the one given in section 9.
+therefore not been run under coverage either.
 
 The recip bench gained an instance with two divisor bits marked zero
-(``DEN_ZEROS``), which reaches the two arms of ``chf_recip`` that skip a
-marked bit. No instance in the design marks a divisor bit of ``chf_recip``.
+(``DEN_ZEROS``), checked against the same integer quotient, because no
+instance in the design marks a divisor bit of ``chf_recip``.
 
 The following table gives the measured cost.
 
 =========================================== ========================================
 Run                                         Wall time
 =========================================== ========================================
-Unit suites except chf_bcache, one unit at  23 minutes (build 28 to 151 s a bench)
-a time, ``--jobs 2``
+Unit suites except chf_bcache, ``-O2``,     23 minutes, 28 to 151 s a bench build
+one unit at a time, ``--jobs 2``
 chf_bcache bench, full build, ``-O1``       1,240 s build, 61 to 66 s a seed
-chf_bcache bench, ``make coverage JOBS=4``, Stopped at the 1,800 s compile limit
-``-O2``
-Other unit benches, ``make coverage         225 to 428 s a bench build
-JOBS=4``
-@@TOPCOST@@
+First ``make coverage JOBS=4``, ``-O2``,    Stopped at the 1,800 s compile limit
+chf_bcache bench builds
+First ``make coverage JOBS=4``, ``-O2``,    225 to 428 s a bench build
+other unit bench builds
+Six unit suites of the present tree,        6 minutes
+``-O1``, one object per file, ``--jobs 2``
 =========================================== ========================================
 
-The rayq bench measures the effect of the C++ optimization level on a
+The rayq bench shows the effect of the C++ optimization level on a
 coverage build at that load: 189 s to build at ``-O2`` and 72 s at
-``-O1``, against 1.1 s and 1.5 s for seed 1. A time-out also leaves the
-compiler running, because only the Verilator process is stopped.
+``-O1``, against 1.1 s and 1.5 s for seed 1.
 
 On the box bench, coverage raised the CPU time of the build and runs from
 55 s to 80 s, and that of the runs alone from 2.4 s to 2.6 s.
