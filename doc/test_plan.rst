@@ -783,8 +783,7 @@ Against the float64 model, 99.56% of the 4,096 rays of ``mixed`` and
 same branch of section 7.3, and 6 part at t below 0.3 through a difference of
 1 to 2% in d. ``shapes_small`` gives 93 of 96 (96.9%), and its three misses
 part at t near 0.1 with d / (2 d_prev) below 0.5, so the rule at
-d = 2 d_prev is not their cause. Section 11 gives the cover points that
-``make coverage`` reached.
+d = 2 d_prev is not their cause. Section 11 gives the coverage status.
 
 The tests of sections 3.5 and 3.6 pass on both builds in ``make test``,
 among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
