@@ -66,25 +66,21 @@ which runs, in this order:
 | Target | Checks |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and stripped builds |
-| `make test` | Every unit test and the top-level suite on both builds, eight seeds of the scene-change stress test among them, closing with a line `N passed, N failed` |
 | `make elab` | Yosys through read_slang: no latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | Every test of `make test` (every unit test and the top-level suite on both builds, eight seeds of the scene-change stress test among them), built with Verilator line and user coverage at -O1. It fails on any failing test, then merges the data and fails on a missing data file, tool or report section, an unparsed line, an exclusion that matches nothing, a unit below 90% of its lines or branches, or a cover point of the test plan not reached, unless `dv/coverage/known_misses.list` lists it with its reason. The report is `build/cov/report.txt` |
 | `make formal` | The SymbiYosys proofs of the formal build (8 rays, two epoch slots, two MSHRs), one job per file in `formal/`. Any status but PASS fails |
+| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its test, and the one equivalent mutant proved equal with eqy. A survivor, a build error, a time-out or an undecided proof fails |
 
-`.ci/run` installs what it needs, checks that the tools are present and runs
-the same command. Two further checks are built but not yet part of CI,
-because neither has completed a run on the present tree:
+`make coverage` runs the same tests as `make test`, so CI runs it in place
+of `make test`, which stays the quicker target for a change. `.ci/run`
+installs what it needs, checks that the tools are present and runs the same
+command.
 
-| Target | Checks |
-| --- | --- |
-| `make coverage` | The lists of `make test`, built with Verilator line and user coverage. It fails on any failing test, then merges the data and fails on a unit below 90% of its lines or branches that is not listed in `dv/coverage/known_misses.list`, on a missing data file or an unparsed line. The report per unit and of the test plan's cover points is `build/cov/report.txt` |
-| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its test. A survivor, a build error or a time-out fails |
-
-Other targets: `make top TEST=<name> SEED=<n> BUILD=<build>` runs one
-top-level test, `make perf` the long performance runs, `make soak` sixteen
-long seeds of the stress test, `make coverage` the regression with line and
-branch coverage and its report per unit, `make model` the Murphi models
-(needs the Debian package rumur), `make formal` the SymbiYosys proofs of the
-formal build, `make synth-unit UNIT=<unit>` one unit through ASAP7 synthesis
+Other targets: `make test` the regression without coverage, `make top
+TEST=<name> SEED=<n> BUILD=<build>` one top-level test, `make perf` the
+long performance runs, `make soak` sixteen long seeds of the stress test,
+`make model` the Murphi models (needs the Debian package rumur), `make
+synth-unit UNIT=<unit>` one unit through ASAP7 synthesis
 and timing, `make synth` and `make pnr` the full design and the layout build.
 Synthesis keeps the unit hierarchy and reports the worst path of every unit.
 
