@@ -347,7 +347,7 @@ following table gives the findings.
      - None in this release, because only fill latency is lost. The
        specification states that every lane that hit on the sub-bank holds
        the beat off
-     - Reading
+     - Known issue
    * - B2
      - The protocol models still described fill beats that wait for an idle
        way, and were not rerun after the change
@@ -446,7 +446,8 @@ the findings.
      - A turn that ends on such a stale pick leaves the owner vacant until
        a pick lands, which is in the next cycle while the way mask holds a
        ray, and a way given back meanwhile wakes no ray of the mask
-     - Reading. No directed case reproduces the stale pick
+     - Known issue. No directed case reproduces the stale pick, and the
+       fix was checked by reading
    * - C6
      - A pick made in the cycle in which the picked ray's group issues is
        not armed, so if that group is the ray's last, its turn lasts until
@@ -454,7 +455,8 @@ the findings.
      - Low
      - A pick made in the cycle in which the picked ray's group issues arms
        the turn for that group, and a block of that group names the set
-     - Reading. No directed case reproduces the pick at issue
+     - Known issue. No directed case reproduces the pick at issue, and
+       the fix was checked by reading
    * - C7
      - The cache testbench's pinned-lane case admitted its blocked ray only
        after seeing the pinned ray parked, which on some seeds never
