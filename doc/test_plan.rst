@@ -1061,36 +1061,16 @@ ABORT in the cycle in which its job closes admission.
 11.1 Status
 -----------
 
-No run of ``make coverage`` has completed. A first run of ``make coverage
-JOBS=4``, on a host shared with seven other builds at a load average near
-25, stopped both chf_bcache bench builds at the 1,800-second compile limit
-of ``scripts/regress.py``, and the compilers went on running after the
-time-out. The top-level builds had not finished after 24 minutes when the
-run was stopped. ``scripts/regress.py`` now builds coverage benches at
-``-O1`` with one object per generated file and kills the whole process group
-on a time-out. A second run with those builds (``make coverage JOBS=6``) had
-not finished when the figures below were taken.
-
-The figures below therefore come from the unit suites alone. Each unit was
-run with ``python3 scripts/regress.py --unit <unit> --coverage --jobs 2``
-into ``build/cov``, on every build and seed of its lists, and the data were
-counted by ``python3 scripts/coverage.py``, which fails on the missing
-top-level runs and cover points. The benches of chf_box, chf_cone, chf_fold
-and of the common min tree, delay and reciprocal were run on the present
-tree, and the other units on the tree before the last cache, min tree and
-reciprocal changes, whose RTL those changes leave alone. The chf_bcache
-figures are of that earlier tree, built by hand with the same Verilator
-options except ``-CFLAGS -O1``, in the full build only and on seeds 1 to 3,
-so they do not count ``chf_bcache_compare.sv``. A merged figure adds the hits
-of the top-level suite, and also the points of any parameter set that only
-the top level builds.
-
-The following table gives the unit-suite figures after the exclusions.
+``make coverage JOBS=6`` completed on the tree before the last coverage
+script, recip bench and document changes, whose RTL is that of the present
+tree. Every run passed (207 passed, 0 failed), and the present
+``scripts/coverage.py``, run on its data, reports no problem. The
+following table gives the merged figures after the exclusions.
 
 ============ ================ ================ =====================================
 Unit         Lines            Branches         Missed points
 ============ ================ ================ =====================================
-chf_bcache   149/149 (100%)   259/266 (97.4%)  Five assertion-section compares, the
+chf_bcache   155/155 (100%)   257/264 (97.3%)  Five assertion-section compares, the
                                                fill-wait count held while the fill is
                                                forced, a returning arm
 chf_box      47/47 (100%)     48/48 (100%)
@@ -1107,46 +1087,32 @@ chf_xform    22/22 (100%)     2/2 (100%)
 common       72/72 (100%)     56/56 (100%)     14 points of constant functions
                                                excluded
 macros       10/10 (100%)     20/20 (100%)
-top          not measured     not measured     ``chf_top.sv`` is expected to have no
-                                               point
+top          6/6 (100%)       0/0
+All          696/702 (99.1%)  893/906 (98.6%)
 ============ ================ ================ =====================================
 
-Every unit that was measured meets the target of 90% of its lines and of its
-branches. The layout build of the chf_bcache bench, the top level and
-every cover group, cover property and ``stress``
-counter of section 4 have not been measured, because they need the
-top-level suite under coverage. ``reads_full`` and ``abort_close`` have
-therefore not been run under coverage either.
+Every unit meets the target of 90% of its lines and of its branches, and
+``dv/coverage/known_misses.list`` lists nothing. Every bin of the eight
+cover groups of section 4, every cover property of the two protocol
+checkers (``c_reads_full`` among them, 2,110 cycles with 32 reads
+outstanding) and every ``stress`` counter was reached. Six points were
+reached exactly twice: ``mshr_full_during_tokens``, ``cg_job`` code 2,
+``cg_abort`` at ``completed`` and at ``draining``, and ``cg_error`` bits 0
+and 6.
 
-The recip bench gained an instance with two divisor bits marked zero
-(``DEN_ZEROS``), checked against the same integer quotient, because no
-instance in the design marks a divisor bit of ``chf_recip``.
+The run took 2,162 s of wall time with six jobs, on an eight-core host also
+running a layout and other builds at a load average of 9 to 19. Building the
+top level first and starting each bench's runs as soon as its build is done
+keeps the longest builds off the end of the run. The chf_bcache bench is the
+largest build, at about 1,200 CPU-seconds with coverage at ``-O1``.
 
-The following table gives the measured cost.
-
-=========================================== ========================================
-Run                                         Wall time
-=========================================== ========================================
-Unit suites except chf_bcache, ``-O2``,     23 minutes, 28 to 151 s a bench build
-one unit at a time, ``--jobs 2``
-chf_bcache bench, full build, ``-O1``       1,240 s build, 61 to 66 s a seed
-First ``make coverage JOBS=4``, ``-O2``,    Stopped at the 1,800 s compile limit
-chf_bcache bench builds
-First ``make coverage JOBS=4``, ``-O2``,    225 to 428 s a bench build
-other unit bench builds
-Six unit suites of the present tree,        6 minutes
-``-O1``, one object per file, ``--jobs 2``
-=========================================== ========================================
-
-The rayq bench shows the effect of the C++ optimization level on a
-coverage build at that load: 189 s to build at ``-O2`` and 72 s at
-``-O1``, against 1.1 s and 1.5 s for seed 1.
-
-On the box bench, coverage raised the CPU time of the build and runs from
-55 s to 80 s, and that of the runs alone from 2.4 s to 2.6 s.
+On the rayq bench at that load, a coverage build took 189 s at ``-O2`` and
+72 s at ``-O1``, and seed 1 ran in 1.1 s and 1.5 s. On the box bench,
+coverage raised the CPU time of the build and runs from 55 s to 80 s, and
+that of the runs alone from 2.4 s to 2.6 s.
 
 ``make coverage`` runs the lists of ``make test`` and stops on any failing
-test, so CI can run it in place of ``make test``. The cost of coverage in CI
+test, so CI runs it in place of ``make test``. The cost of coverage in CI
 is then the instrumentation overhead of the build and the runs, not a second
 regression.
 
