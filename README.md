@@ -90,27 +90,31 @@ NumPy, and for the flow targets OpenROAD with the ASAP7 platform.
 ## Measured results
 
 The figures below were measured in this repository. Each names the target
-that produced it. The step-rate and commit figures were taken on the branch
-of the scheduler change, and again on that of the cache change (0.938
-ray-steps per cycle on `overlap.scene`), before the two were merged.
+that produced it. The step-rate and commit figures were measured on the
+tree before the hold release of the brick cache (design review, C2), after
+the scheduler and cache changes were merged.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8 | 1.00 (252 rays in flight, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf` |
-| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3% select five or more, steady window | at least 0.8 | 0.936 (252 slots occupied, hit rate 1.00, 1.07 passes per step, 0.04 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf` |
-| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.87, 1.01 passes per step, 0.01 replays per step, hit rate 0.99 | `make perf`, test `scene` with `+measure` |
+| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3% select five or more, steady window | at least 0.8 | 0.940 (251.7 slots occupied, hit rate 1.00, 1.06 passes per step, 0.03 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf` |
+| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.876, 1.015 passes per step, 0.014 replays per step, hit rate 0.992 | `make perf`, test `scene` with `+measure` |
+| Same, layout build (64 rays, 16 KB cache), test `perf` | none for 60 rays in flight | 0.557 (60 rays in flight, hit rate 1.00) | `make perf BUILD=layout` |
 | First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) | `make perf`, test `commit_perf` |
 | Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4) | `make perf`, test `overlap_commit` |
-| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.993 under the overlap load (`overlap_commit`) | `make perf` |
+| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.983 under the overlap load (`overlap_commit`) | `make perf` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.56% of 4,096 rays (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off); 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
-| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +56 ps (chf_bcache) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_rayq +770, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713 | `make synth-unit UNIT=<unit>`, each run on its unit's branch |
+| Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.1% of all lines and 98.6% of all branches, every cover group bin, cover property and `stress` counter of the test plan reached, 14 points of constant functions excluded | `make coverage` |
+| Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
+| Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles | `make formal` |
+| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +81 ps (chf_bcache, before the hold release) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_rayq +770, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713, chf_bcache_waiters on its own +668 | `make synth-unit UNIT=<unit>`, each run on its unit's branch |
 | Full-size design (full build, 256 rays, 64 KB), 2.5 ns, ASAP7 slow corner, after synthesis, hierarchy kept, default memory limit | not negative | +228 ps worst setup slack, 800,063 cells, 194,024 µm², 193 macros, on the tree before the staging bank, waiter and scheduler changes | `make synth` |
-| Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles, 204 s with three jobs | `make formal` |
-Both builds pass `make lint`, `make test` (207 passed, 0 failed) and
-`make elab`, and `make formal` passes its seven jobs. `.ci/run` took 16
-minutes on eight cores from a clean clone with an empty HOME. The Murphi
-models pass `make model` in 318 seconds with two threads.
+| Layout build, after synthesis with the unit hierarchy | none | 662,041 cells, 141,406 µm² | `make netlist-check` |
+| Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset | `make netlist-check` |
+| chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass) | `make pnr UNIT=chf_fold` |
+
+CI_FIGURES
 
 ## Known issues
 
@@ -168,15 +172,24 @@ Each line is a missed target, a check not yet run, or a known weakness.
   UNIT=chf_bcache_waiters`).
 - The per-unit timing figures above were each taken on the unit's branch
   before the final merge. chf_box and chf_xform were not rerun after their
-  lane-table stages moved into chf_epoch_tables.
-- `make pnr` has not completed for any unit. The layout build is laid out
-  unit by unit because it is far above 40,000 cells. chf_fold reached
-  global route (WC setup slack +759.5 ps, no hold violation after CTS) and
-  was stopped in detailed routing. chf_result (47,570 cells) and
-  chf_trilin (56,293 cells) are above 40,000 cells on their own. Each unit
-  port has a 500 ps delay, so paths between units are timed only by
-  `make synth`. `make netlist-check` (the Icarus reset check and a
-  top-level test on the netlist) has not been run on the design.
+  lane-table stages moved into chf_epoch_tables, nor chf_cone after the
+  reciprocal's side-bands moved into chf_delay_masked.
+- `make pnr` has not completed for any unit, after two attempts on
+  chf_fold. The layout build is laid out unit by unit because it is far
+  above 40,000 cells. Both attempts reached global route with +759.5 ps of
+  worst setup slack at the slow corner and no hold violation, and both were
+  still in detailed routing with about 2,400 violations when stopped, after
+  more than two hours on a loaded machine. The likeliest cause is the pin
+  density of chf_fold (1,318 port bits on a 99 µm die, 680 of them parameter
+  bits it never reads). A pin script that moves unread inputs off the
+  loaded edges was tried on the placement step only and is not in the flow.
+  chf_result (47,570 cells) and chf_trilin (56,293 cells) are above 40,000
+  cells on their own. Each unit port has a 500 ps delay, so paths between
+  units are timed only by `make synth`.
+- `make netlist-check` passes its Icarus reset check but not its top-level
+  test. Verilator ran out of memory on the flattened netlist of the layout
+  build (253 MB, above 7.8 GB and climbing with 4 GB left), so no test has
+  run on a netlist.
 - The 64-ray layout build (60 general slots) runs 0.557 ray-steps per cycle
   on the lattice scene of test `perf` with 60 rays in flight and a hit rate
   of 1.00 (`make perf BUILD=layout`), below the 0.8 that the requirements
@@ -203,3 +216,10 @@ Each line is a missed target, a check not yet run, or a known weakness.
   reservation. The models were not rerun with that timing.
 - The mutants' split into control and data lines is a pattern match on the
   line, not a review.
+- Verilator 5.052 never counts an arm of an if or case statement whose body
+  is a return statement, so such arms in chf_regs, chf_epoch and
+  chf_bcache_waiters stay counted as missed, and `scripts/coverage.py`
+  judges that a file needs a coverage point from its text, not from the
+  elaborated design.
+- `make perf` prints a missed target in its log without failing, so the
+  figures above are read from the logs.
