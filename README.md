@@ -186,6 +186,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_result (47,570 cells) and chf_trilin (56,293 cells) are above 40,000
   cells on their own. Each unit port has a 500 ps delay, so paths between
   units are timed only by `make synth`.
+- No release is made, because a release passes `make pnr` and a top-level
+  test on the synthesized netlist, and neither has passed.
 - `make netlist-check` passes its Icarus reset check but not its top-level
   test. Verilator ran out of memory on the flattened netlist of the layout
   build (253 MB, above 7.8 GB and climbing with 4 GB left), so no test has
