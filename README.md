@@ -90,9 +90,8 @@ NumPy, and for the flow targets OpenROAD with the ASAP7 platform.
 ## Measured results
 
 The figures below were measured in this repository. Each names the target
-that produced it. The step-rate and commit figures were measured on the
-tree before the hold release of the brick cache (design review, C2), after
-the scheduler and cache changes were merged.
+that produced it. The step-rate and commit figures of the full build were
+measured on the present RTL.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
