@@ -113,7 +113,15 @@ measured on the present RTL.
 | Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset | `make netlist-check` |
 | chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass) | `make pnr UNIT=chf_fold` |
 
-CI_FIGURES
+Both builds pass `make lint` and `make elab`, and `make coverage` passed
+with every test of `make test` (207 passed, 0 failed) in 2,162 s with six
+jobs, on an eight-core machine also running a layout at a load average of 9
+to 19. `make mutants` took 47.4 minutes with two jobs at a load average of
+about 25, and `make formal` 204 s with three jobs. The whole of `.ci/run`
+with coverage and mutants has not yet been timed on an idle machine. Before
+they joined CI it took 16 minutes on eight cores from a clean clone with an
+empty HOME. The Murphi models pass `make model` in 318 seconds with two
+threads.
 
 ## Known issues
 
