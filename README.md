@@ -230,5 +230,10 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_bcache_waiters stay counted as missed, and `scripts/coverage.py`
   judges that a file needs a coverage point from its text, not from the
   elaborated design.
+- The time of `.ci/run` with coverage and mutants has been measured only
+  per target on a loaded machine (above), not as a whole on an idle
+  eight-core machine or on a two-core one. From the CPU time of the mutant
+  run alone, a two-core machine needs at least 41 minutes for `make
+  mutants`.
 - `make perf` prints a missed target in its log without failing, so the
   figures above are read from the logs.
