@@ -117,10 +117,11 @@ Both builds pass `make lint` and `make elab`, and `make coverage` passed
 with every test of `make test` (207 passed, 0 failed) in 2,162 s with six
 jobs, on an eight-core machine also running a layout at a load average of 9
 to 19. `make mutants` took 47.4 minutes with two jobs at a load average of
-about 25, and `make formal` 204 s with three jobs. The whole of `.ci/run`
-with coverage and mutants has not yet been timed on an idle machine. Before
-they joined CI it took 16 minutes on eight cores from a clean clone with an
-empty HOME. The Murphi models pass `make model` in 318 seconds with two
+about 25, and `make formal` 204 s with three jobs. In `.ci/run` on a clean
+clone with an empty HOME, on eight cores with a layout and performance runs
+beside it, lint, elab and coverage (207 passed, 0 problems) took 25
+minutes and formal 3 minutes. The mutant step had not finished when these
+figures were written, so the whole CI time is not yet measured. The Murphi models pass `make model` in 318 seconds with two
 threads.
 
 ## Known issues
@@ -231,8 +232,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
   judges that a file needs a coverage point from its text, not from the
   elaborated design.
 - The time of `.ci/run` with coverage and mutants has been measured only
-  per target on a loaded machine (above), not as a whole on an idle
-  eight-core machine or on a two-core one. From the CPU time of the mutant
+  up to its mutant step on a loaded machine (above), not as a whole, nor on
+  a two-core machine. From the CPU time of the mutant
   run alone, a two-core machine needs at least 41 minutes for `make
   mutants`.
 - `make perf` prints a missed target in its log without failing, so the
