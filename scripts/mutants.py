@@ -9,12 +9,11 @@ import os
 import re
 import resource
 import shutil
-import signal
-import subprocess
 import sys
-import threading
 import time
 from pathlib import Path
+
+import process_group
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = Path("dv") / "mutants" / "mutants.tsv"
@@ -130,51 +129,10 @@ def apply(mutant, tree):
 # Build and run
 # ============================================================================
 
-LIVE = {}
-LIVE_LOCK = threading.Lock()
-stopping = False
-
-
 def run_group(command, log, timeout, cwd=None, env=None, append=False):
     """Exit code of the command, or None when its process group was killed on a time-out."""
     with log.open("a" if append else "w") as out:
-        with LIVE_LOCK:
-            if stopping:
-                return None
-            process = subprocess.Popen(command, cwd=cwd, env=env, stdout=out,
-                                       stderr=subprocess.STDOUT, start_new_session=True)
-            LIVE[process.pid] = process
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return None
-        finally:
-            # Make, the compiler and eqy's solvers run below the leader, so the whole
-            # group is killed, not only the process that was started
-            if process.returncode is None:
-                kill_group(process)
-                process.wait()
-            with LIVE_LOCK:
-                LIVE.pop(process.pid, None)
-
-
-def kill_group(process):
-    try:
-        os.killpg(process.pid, signal.SIGKILL)
-    except ProcessLookupError:
-        pass
-
-
-def interrupt(number, frame):
-    """Every run sits in a session of its own and misses the terminal's signals, so
-    the groups still running are killed before the script exits."""
-    global stopping
-    with LIVE_LOCK:
-        stopping = True
-        for process in LIVE.values():
-            kill_group(process)
-    print(f"stopped by signal {number}, every running process group killed", flush=True)
-    os._exit(128 + number)
+        return process_group.run_group(command, timeout, out, cwd=cwd, env=env)[0]
 
 
 def bench(test):
@@ -356,8 +314,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=300)
     args = parser.parse_args()
     os.chdir(ROOT)
-    signal.signal(signal.SIGINT, interrupt)
-    signal.signal(signal.SIGTERM, interrupt)
+    process_group.kill_on_signals()
 
     if args.pool:
         write_pool(Path(args.pool))
