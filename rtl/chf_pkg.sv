@@ -699,8 +699,10 @@ package chf_pkg;
     dscale_t     dist_scale;
   } box_lane_t;
 
-  // chf_box to chf_xform
+  // chf_box to chf_xform. The second floor is the top field, so the pass
+  // FIFO of a build without smooth blending drops it by truncation.
   typedef struct packed {
+    fix_t                  floor_second;
     side_t                 side;
     fix_t                  pos_x;
     fix_t                  pos_y;
@@ -729,6 +731,7 @@ package chf_pkg;
   typedef struct packed {
     side_t                  side;
     fix_t                   floor;
+    fix_t                   floor_second;
     grid_lane_t [LANES-1:0] lane;
   } grid_pass_t;
 
@@ -758,6 +761,7 @@ package chf_pkg;
   typedef struct packed {
     side_t                    side;
     fix_t                     floor;
+    fix_t                     floor_second;
     logic                     park;
     sample_lane_t [LANES-1:0] lane;
   } sample_pass_t;
@@ -774,6 +778,7 @@ package chf_pkg;
   typedef struct packed {
     side_t                  side;
     fix_t                   floor;
+    fix_t                   floor_second;
     logic                   park;
     dist_lane_t [LANES-1:0] lane;
   } dist_pass_t;

@@ -114,8 +114,9 @@ module chf_bcache
   logic   valid_out;
 
   always_comb begin
-    carry_in.side  = grid_i.side;
-    carry_in.floor = grid_i.floor;
+    carry_in.side         = grid_i.side;
+    carry_in.floor        = grid_i.floor;
+    carry_in.floor_second = CFG.smooth_blend ? grid_i.floor_second : FIX_MAX;
     for (int unsigned l = 0; l < LANES; l++) begin
       carry_in.lane[l].valid      = grid_i.lane[l].valid;
       carry_in.lane[l].cand       = grid_i.lane[l].cand;

@@ -53,6 +53,7 @@ module chf_bcache_outcome
       sample_o.lane[l] = lane;
       if (status_i[l].park) sample_o.park = 1'b1;
     end
+    sample_o.floor_second = carry_i.floor_second;
   end
 
   assign sample_valid_o = valid_i;

@@ -47,6 +47,7 @@ package chf_bcache_pkg;
   typedef struct packed {
     side_t                   side;
     fix_t                    floor;
+    fix_t                    floor_second;
     carry_lane_t [LANES-1:0] lane;
   } carry_t;
 

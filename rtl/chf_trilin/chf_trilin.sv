@@ -32,6 +32,7 @@ module chf_trilin
   typedef struct packed {
     side_t side;
     fix_t  floor;
+    fix_t  floor_second;
     logic  park;
   } pass_side_t;
 
@@ -41,12 +42,19 @@ module chf_trilin
       .T      (pass_side_t),
       .LATENCY(LANE_LATENCY)
   ) u_side_delay (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .valid_i(sample_valid_i),
-      .data_i ('{side: sample_i.side, floor: sample_i.floor, park: sample_i.park}),
+      .data_i(
+      '{
+          side: sample_i.side,
+          floor: sample_i.floor,
+          floor_second: CFG.smooth_blend ? sample_i.floor_second : FIX_MAX,
+          park: sample_i.park
+      }
+      ),
       .valid_o(dist_valid_o),
-      .data_o (pass_aligned)
+      .data_o(pass_aligned)
   );
 
   // ==========================================================================
@@ -69,10 +77,11 @@ module chf_trilin
     );
   end
 
-  assign dist_o.side  = pass_aligned.side;
+  assign dist_o.side = pass_aligned.side;
   assign dist_o.floor = pass_aligned.floor;
-  assign dist_o.park  = pass_aligned.park;
-  assign dist_o.lane  = lane_out;
+  assign dist_o.floor_second = pass_aligned.floor_second;
+  assign dist_o.park = pass_aligned.park;
+  assign dist_o.lane = lane_out;
 
   // ==========================================================================
   // Assertions

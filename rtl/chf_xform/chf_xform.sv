@@ -44,6 +44,7 @@ module chf_xform
   typedef struct packed {
     side_t                  side;
     fix_t                   floor;
+    fix_t                   floor_second;
     lane_side_t [LANES-1:0] lane;
   } pass_side_t;
 
@@ -98,8 +99,9 @@ module chf_xform
   logic        lane_input_valid;
 
   always_comb begin
-    pass_side.side  = pass_i.side;
-    pass_side.floor = pass_i.floor;
+    pass_side.side         = pass_i.side;
+    pass_side.floor        = pass_i.floor;
+    pass_side.floor_second = CFG.smooth_blend ? pass_i.floor_second : FIX_MAX;
     for (int j = 0; j < LANES; j++) begin
       pass_side.lane[j].valid      = pass_i.lane[j].valid;
       pass_side.lane[j].cand       = pass_i.lane[j].cand;
@@ -191,8 +193,9 @@ module chf_xform
   assign grid_valid_o = pass_aligned_valid;
 
   always_comb begin
-    grid_o.side  = pass_aligned.side;
-    grid_o.floor = pass_aligned.floor;
+    grid_o.side         = pass_aligned.side;
+    grid_o.floor        = pass_aligned.floor;
+    grid_o.floor_second = pass_aligned.floor_second;
     for (int j = 0; j < LANES; j++) begin
       grid_o.lane[j].valid      = pass_aligned.lane[j].valid;
       grid_o.lane[j].cand       = pass_aligned.lane[j].cand;
