@@ -337,19 +337,24 @@ module chf_box
   // Box floor
   // ==========================================================================
 
+  // Without smooth blending the tree builds no second value and holds
+  // floor_second at FIX_MAX, so it costs no flop.
   logic floor_valid;
   fix_t floor_value;
+  fix_t floor_second;
 
-  chf_min_tree #(
-      .N    (CANDS),
-      .WIDTH(32)
+  chf_min2_tree #(
+      .N     (CANDS),
+      .WIDTH (32),
+      .SECOND(CFG.smooth_blend)
   ) u_floor_tree (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (record_valid[REDUCE_AT]),
       .values_i(floor_value_q),
       .valid_o (floor_valid),
-      .min_o   (floor_value)
+      .min_o   (floor_value),
+      .second_o(floor_second)
   );
 
   // ==========================================================================
@@ -450,6 +455,7 @@ module chf_box
     first_pass.pos_y            = build_position[1];
     first_pass.pos_z            = build_position[2];
     first_pass.floor            = floor_value;
+    first_pass.floor_second     = floor_second;
     for (int j = 0; j < LANES; j++) first_pass.lane[j] = packed_aligned.slot[j];
 
     second_pass                  = first_pass;
@@ -472,7 +478,8 @@ module chf_box
   assign push_second = build_valid && two_passes;
 
   chf_box_pass_fifo #(
-      .DEPTH(CFG.pass_fifo_depth)
+      .DEPTH       (CFG.pass_fifo_depth),
+      .SECOND_FLOOR(CFG.smooth_blend)
   ) u_pass_fifo (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -5,7 +5,8 @@
 module chf_box_pass_fifo
   import chf_pkg::*;
 #(
-    parameter int unsigned DEPTH = 16
+    parameter int unsigned DEPTH        = 16,
+    parameter bit          SECOND_FLOOR = 1'b1
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -33,7 +34,8 @@ module chf_box_pass_fifo
   localparam int unsigned POINTER_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
-  localparam int unsigned WIDTH = $bits(pass_t);
+  localparam int unsigned DROPPED = SECOND_FLOOR ? 0 : $bits(fix_t);
+  localparam int unsigned WIDTH = $bits(pass_t) - DROPPED;
 
   if (DEPTH < 4 || DEPTH % BANKS != 0) begin : g_depth_check
     $error("chf_box_pass_fifo: depth %0d must be even and at least 4", DEPTH);
@@ -48,6 +50,15 @@ module chf_box_pass_fifo
     sum = {1'b0, pointer} + (POINTER_W + 1)'(step);
     if (sum >= (POINTER_W + 1)'(DEPTH)) sum = sum - (POINTER_W + 1)'(DEPTH);
     return sum[POINTER_W-1:0];
+  endfunction
+
+  // Without SECOND_FLOOR the banks do not store floor_second, the top field
+  // of the pass, and it reads back as FIX_MAX
+  function automatic pass_t from_bank(logic [WIDTH-1:0] bits);
+    pass_t pass;
+    pass = pass_t'($bits(pass_t)'(bits));
+    if (!SECOND_FLOOR) pass.floor_second = FIX_MAX;
+    return pass;
   endfunction
 
   // ==========================================================================
@@ -103,7 +114,7 @@ module chf_box_pass_fifo
     assign first_here = bank_write_ptr_q[0] == b[0];
     assign write = first_here ? bank_first_valid : bank_second_valid;
     assign write_addr = first_here ? bank_write_ptr_q[POINTER_W-1:1] : bank_second_addr;
-    assign write_data = first_here ? first_i : second_i;
+    assign write_data = WIDTH'(first_here ? first_i : second_i);
     assign read = bank_read && bank_read_ptr_q[0] == b[0];
 
     chf_ram_1r1w #(
@@ -192,7 +203,7 @@ module chf_box_pass_fifo
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < HEAD_DEPTH; s++) begin
       if (arrival && arrival_tag.slot == HEAD_PTR_W'(s)) begin
-        head_q[s] <= pass_t'(bank_rdata[arrival_tag.bank]);
+        head_q[s] <= from_bank(bank_rdata[arrival_tag.bank]);
       end else if (bypass && first_valid_i && head_alloc_ptr_q == HEAD_PTR_W'(s)) begin
         head_q[s] <= first_i;
       end else if (bypass && second_valid_i && head_second_ptr == HEAD_PTR_W'(s)) begin
@@ -202,7 +213,11 @@ module chf_box_pass_fifo
   end
 
   assign out_valid_o = pop;
-  assign out_o       = head_q[head_read_ptr_q];
+
+  always_comb begin
+    out_o = head_q[head_read_ptr_q];
+    if (!SECOND_FLOOR) out_o.floor_second = FIX_MAX;
+  end
 
   // ==========================================================================
   // Pointers and counts

@@ -164,23 +164,39 @@ module tb_box;
   int unsigned clamped_bounds;
   int unsigned expected_two_pass;
 
+  // Floor pairs seen: two unselected bounds, equal ones, and close ones
+  // that a blend radius below 2^20 would join
+  int unsigned floor_pairs;
+  int unsigned equal_floors;
+  int unsigned close_floors;
+
+  // Two smallest of the unselected bounds, FIX_MAX where there are fewer
+  function automatic void ref_floors(fix_t unselected[$], output fix_t first, output fix_t second);
+    fix_t sorted[$];
+    sorted = unselected;
+    sorted.sort();
+    first  = sorted.size() > 0 ? sorted[0] : FIX_MAX;
+    second = sorted.size() > 1 ? sorted[1] : FIX_MAX;
+  endfunction
+
   task automatic expect_record(issue_t record, ref expect_t queue[$]);
     logic      [CANDS-1:0] mask;
-    fix_t                  bound       [CANDS];
-    box_view_t             view        [CANDS];
+    fix_t                  bound        [CANDS];
+    box_view_t             view         [CANDS];
     fix_t                  floor_value;
+    fix_t                  floor_second;
+    fix_t                  unselected   [    $];
     fix_t                  px;
     fix_t                  py;
     fix_t                  pz;
-    int                    order       [    $];
+    int                    order        [    $];
     int                    passes;
     expect_t               item;
 
-    px = ref_position(record.origin_x, record.side.t, record.dir_x);
-    py = ref_position(record.origin_y, record.side.t, record.dir_y);
-    pz = ref_position(record.origin_z, record.side.t, record.dir_z);
+    px   = ref_position(record.origin_x, record.side.t, record.dir_x);
+    py   = ref_position(record.origin_y, record.side.t, record.dir_y);
+    pz   = ref_position(record.origin_z, record.side.t, record.dir_z);
     mask = '0;
-    floor_value = FIX_MAX;
 
     for (int c = 0; c < CANDS; c++) begin
       view[c]  = table_model[record.side.epoch][record.inst[c]];
@@ -191,7 +207,7 @@ module tb_box;
       PASS_STEP: begin
         for (int c = 0; c < int'(record.count); c++) begin
           if ({1'b0, bound[c]} <= {1'b0, view[c].margin}) mask[c] = 1'b1;
-          else if (bound[c] < floor_value) floor_value = bound[c];
+          else unselected.push_back(bound[c]);
           if (bound[c] == FIX_MAX) clamped_bounds++;
         end
         selected_histogram[$countones(mask)]++;
@@ -199,6 +215,14 @@ module tb_box;
       PASS_REPLAY: mask = record.side.group_mask;
       default: mask = '0;
     endcase
+
+    ref_floors(unselected, floor_value, floor_second);
+    if (unselected.size() >= 2 && floor_second != FIX_MAX) begin
+      floor_pairs++;
+      if (floor_second == floor_value) equal_floors++;
+      else if (longint'(floor_second) - longint'(floor_value) < (1 << 20)) close_floors++;
+    end
+    if (!CFG.smooth_blend) floor_second = FIX_MAX;
 
     for (int c = 0; c < CANDS; c++) if (mask[c]) order.push_back(c);
     passes = (order.size() + LANES - 1) / LANES;
@@ -215,6 +239,7 @@ module tb_box;
       item.pass.pos_y            = py;
       item.pass.pos_z            = pz;
       item.pass.floor            = floor_value;
+      item.pass.floor_second     = floor_second;
       for (int j = 0; j < LANES; j++) begin
         int index;
         index = LANES * p + j;
@@ -281,8 +306,15 @@ module tb_box;
              want.pass.pos_z
              ));
     end
-    if (want.check_floor && got.floor != want.pass.floor) begin
-      report($sformatf("floor: got %h, want %h", got.floor, want.pass.floor));
+    if (want.check_floor && (got.floor != want.pass.floor ||
+                             got.floor_second != want.pass.floor_second)) begin
+      report($sformatf(
+             "floor pair: got %h %h, want %h %h",
+             got.floor,
+             got.floor_second,
+             want.pass.floor,
+             want.pass.floor_second
+             ));
     end
     for (int j = 0; j < LANES; j++) begin
       if (!lane_matches(got.lane[j], want.pass.lane[j])) begin
@@ -412,6 +444,9 @@ module tb_box;
     peak_queued = 0;
     burst = 1'b0;
     clamped_bounds = 0;
+    floor_pairs = 0;
+    equal_floors = 0;
+    close_floors = 0;
     for (int k = 0; k <= CANDS; k++) selected_histogram[k] = 0;
     for (int e = 0; e < MAX_EPOCHS; e++) epoch_ready[e] = 1'b0;
     for (int i = 0; i < INSTANCES; i++) staging[i] = random_record();
@@ -553,6 +588,9 @@ module tb_box;
     $display("tb_box: selected per step 0..8: %p", selected_histogram);
     $display("tb_box: %0d issues in %0d full-rate cycles", full_rate_issues, full_rate_cycles);
     $display("tb_box: at most %0d of %0d passes queued", peak_queued, DEPTH);
+    $display("tb_box: %0d steps with two unselected bounds, %0d equal, %0d close", floor_pairs,
+             equal_floors, close_floors);
+    if (equal_floors == 0 || close_floors == 0) report("no equal or close floor pair");
 
     // Bursts queue passes past the FIFO head, into its banks
     if (peak_queued <= DEPTH / 4) report($sformatf("FIFO held at most %0d passes", peak_queued));
