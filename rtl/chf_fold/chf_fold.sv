@@ -69,6 +69,7 @@ module chf_fold
   // fold long before the replay was issued.
   logic                      take;
   logic                      read;
+  dist_pass_t                pass_in;
   logic                      pass_valid;
   dist_pass_t                pass;
   logic        [ENTRY_W-1:0] stored_bits;
@@ -96,6 +97,11 @@ module chf_fold
 
   assign stored = fold_entry_t'($bits(fold_entry_t)'(stored_bits));
 
+  always_comb begin
+    pass_in              = dist_i;
+    pass_in.floor_second = CFG.smooth_blend ? dist_i.floor_second : FIX_MAX;
+  end
+
   chf_delay #(
       .T      (dist_pass_t),
       .LATENCY(READ_LATENCY)
@@ -103,7 +109,7 @@ module chf_fold
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(take),
-      .data_i (dist_i),
+      .data_i (pass_in),
       .valid_o(pass_valid),
       .data_o (pass)
   );
@@ -135,8 +141,9 @@ module chf_fold
     start_second = FIX_MAX;
     case (pass.side.kind)
       PASS_STEP: begin
-        mask_start = pass.side.group_mask;
-        start      = pass.floor;
+        mask_start   = pass.side.group_mask;
+        start        = pass.floor;
+        start_second = pass.floor_second;
       end
       PASS_REPLAY: begin
         mask_start   = stored.pending;
@@ -227,8 +234,9 @@ module chf_fold
   );
 
   if (CFG.smooth_blend) begin : g_pair
-    // The stored second value of a replay joins at the accumulator, since
-    // the tree takes one value per input
+    // The second start value (the second box floor of a step, the stored
+    // second value of a replay) joins at the accumulator, since the tree
+    // takes one value per input
     fix_t tree_second;
     fix_t start_second_q;
     fix_t group_second;
@@ -290,6 +298,12 @@ module chf_fold
     assign accum_second = accum_second_q;
 
 `ifndef SYNTHESIS
+    a_start_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(pass_valid && first && pass.side.kind inside {PASS_STEP, PASS_REPLAY}) ||
+        start <= start_second)
+    else $error("chf_fold: group start pair out of order in slot %0d", pass.side.slot);
+
     a_second_aligned :
     assert property (@(posedge clk_i) disable iff (!rst_ni) second_valid == group_valid)
     else $error("chf_fold: second value out of step");

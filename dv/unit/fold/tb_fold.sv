@@ -13,6 +13,11 @@ module tb_fold;
   // A slot is idle at least this long after a group, as in the step loop
   localparam int unsigned LOOP_CYCLES = 30;
 
+  // Directed steps at the start of the run, one far value and two close
+  // floors, where only the second floor brings the blend in
+  localparam int unsigned DIRECTED_GROUPS = 16;
+  localparam int unsigned DIRECTED_EPOCH = 1;
+
   logic clk;
   logic rst_n;
   int   errors;
@@ -80,10 +85,12 @@ module tb_fold;
     COVER_TOKEN,
     COVER_BLENDED,
     COVER_SATURATED,
+    COVER_SECOND_FLOOR,
     COVER_COUNT
   } cover_e;
 
-  longint unsigned covered[COVER_COUNT];
+  longint unsigned covered       [COVER_COUNT];
+  int unsigned     directed_done;
 
   function automatic void insert(inout longint minimum, inout longint second, input longint value);
     if (value < minimum) begin
@@ -105,12 +112,33 @@ module tb_fold;
     if (overlap < 0) overlap = 0;
     product = (overlap * overlap * 128'($unsigned(scalars.blend_factor))) >>> 32;
     result  = 128'(minimum) - product;
-    if (result != 128'(minimum)) covered[COVER_BLENDED]++;
-    if (result < 128'(FIX_MINIMUM)) begin
-      covered[COVER_SATURATED]++;
-      return FIX_MINIMUM;
-    end
+    if (result < 128'(FIX_MINIMUM)) return FIX_MINIMUM;
     return longint'(result);
+  endfunction
+
+  function automatic longint blend_counted(longint minimum, longint second, scalars_t scalars);
+    longint result;
+    result = blend(minimum, second, scalars);
+    if (result != minimum) covered[COVER_BLENDED]++;
+    if (result == FIX_MINIMUM && minimum != FIX_MINIMUM) covered[COVER_SATURATED]++;
+    return result;
+  endfunction
+
+  // Second box floor at or above the first, often close to it
+  function automatic fix_t pick_second(fix_t first);
+    longint value;
+    if (first == fix_t'(FIX_MAXIMUM)) return first;
+    case ($urandom_range(
+        5
+    ))
+      0: value = FIX_MAXIMUM;
+      1: value = longint'(first);
+      2: value = longint'(pick_value(0));
+      default: value = longint'(first) + longint'(random_bits($urandom_range(20)));
+    endcase
+    if (value < longint'(first)) value = longint'(first);
+    if (value > FIX_MAXIMUM) value = FIX_MAXIMUM;
+    return fix_t'(value);
   endfunction
 
   function automatic longint unsigned random_bits(int unsigned width);
@@ -151,15 +179,21 @@ module tb_fold;
     pass_kind_e              kind;
     logic        [CANDS-1:0] mask;
     logic        [CANDS-1:0] pending;
-    cand_t                   order        [CANDS];
+    cand_t                   order           [CANDS];
     int unsigned             count;
     int unsigned             pass_count;
     longint                  minimum;
     longint                  second;
+    longint                  single_minimum;
+    longint                  single_second;
+    longint                  single_distance;
     longint                  base;
     bit                      error;
     bit                      park;
     fix_t                    floor;
+    fix_t                    floor_second;
+    bit                      directed;
+    longint                  radius;
     dist_pass_t              pass;
     expect_t                 wanted;
     int unsigned             pending_rate;
@@ -170,17 +204,31 @@ module tb_fold;
     else if ($urandom_range(29) == 0) kind = PASS_FINISH;
     else if (slots[slot].has_pending) kind = PASS_REPLAY;
     else kind = PASS_STEP;
+    directed = kind == PASS_STEP && directed_done < DIRECTED_GROUPS;
 
     minimum = FIX_MAXIMUM;
     second = FIX_MAXIMUM;
     mask = '0;
     floor = fix_t'(FIX_MAXIMUM);
-    if (kind == PASS_STEP) begin
+    floor_second = fix_t'(FIX_MAXIMUM);
+    radius = longint'(params[DIRECTED_EPOCH].scalars.blend_radius);
+    if (directed) begin
+      // One selected value 2R above F1 and F2 = F1 + R/4
+      epoch        = epoch_t'(DIRECTED_EPOCH);
+      mask         = CANDS'(1) << $urandom_range(CANDS - 1);
+      floor        = fix_t'($urandom_range(1 << 24));
+      floor_second = fix_t'(longint'(floor) + radius / 4);
+      minimum      = longint'(floor);
+      second       = longint'(floor_second);
+      directed_done++;
+    end else if (kind == PASS_STEP) begin
       mask = CANDS'($urandom());
       if ($urandom_range(5) == 0) mask = '0;
       if ($urandom_range(5) == 0) mask = '1;
-      floor   = ($urandom_range(3) == 0) ? fix_t'(FIX_MAXIMUM) : pick_value(0);
-      minimum = longint'(floor);
+      floor        = ($urandom_range(3) == 0) ? fix_t'(FIX_MAXIMUM) : pick_value(0);
+      floor_second = pick_second(floor);
+      minimum      = longint'(floor);
+      second       = longint'(floor_second);
       if (mask == '0) covered[COVER_EMPTY_STEP]++;
     end else if (kind == PASS_REPLAY) begin
       mask = slots[slot].pending;
@@ -199,6 +247,10 @@ module tb_fold;
     pass_count = (count > LANES) ? 2 : 1;
     covered[pass_count==2?COVER_TWO_PASS : COVER_ONE_PASS]++;
     if (kind == PASS_REPLAY && pass_count == 2) covered[COVER_REPLAY_TWO_PASS]++;
+
+    // The same step under the rule of a single box floor
+    single_minimum = minimum;
+    single_second = kind == PASS_STEP ? FIX_MAXIMUM : second;
 
     pending = mask;
     error = 0;
@@ -219,9 +271,10 @@ module tb_fold;
       pass.side.group_last = p == pass_count - 1;
       pass.side.finish_status = STATUS_W'($urandom_range(6));
       pass.side.token_index = inst_t'($urandom());
-      // The floor is read on the first pass of a STEP group only
+      // The floors are read on the first pass of a STEP group only
       pass.floor = (p == 0 && kind == PASS_STEP) ? floor : fix_t'($urandom());
-      pass.park = (kind inside {PASS_STEP, PASS_REPLAY}) && $urandom_range(9) == 0;
+      pass.floor_second = (p == 0 && kind == PASS_STEP) ? floor_second : fix_t'($urandom());
+      pass.park = !directed && (kind inside {PASS_STEP, PASS_REPLAY}) && $urandom_range(9) == 0;
       park |= pass.park;
       for (int unsigned j = 0; j < LANES; j++) begin
         pass.lane[j] = junk_lane();
@@ -232,8 +285,13 @@ module tb_fold;
           else if ($urandom_range(19) < pending_rate) pass.lane[j].outcome = LANE_PENDING;
           else pass.lane[j].outcome = LANE_VALUE;
           pass.lane[j].value = pick_value(base);
+          if (directed) begin
+            pass.lane[j].outcome = LANE_VALUE;
+            pass.lane[j].value   = fix_t'(longint'(floor) + 2 * radius);
+          end
           if (pass.lane[j].outcome == LANE_VALUE) begin
             insert(minimum, second, longint'(pass.lane[j].value));
+            insert(single_minimum, single_second, longint'(pass.lane[j].value));
             pending[order[LANES*p+j]] = 1'b0;
           end
           if (pass.lane[j].outcome == LANE_ERROR) error = 1;
@@ -252,9 +310,22 @@ module tb_fold;
     wanted.record.error = error;
     wanted.record.park = park;
     wanted.record.complete = pending == '0 || error;
-    wanted.record.distance = fix_t'(blend(minimum, second, params[epoch].scalars));
+    wanted.record.distance = fix_t'(blend_counted(minimum, second, params[epoch].scalars));
     wanted.check_distance = kind != PASS_FINISH && wanted.record.complete;
     queue.push_back(wanted);
+
+    // Steps where the second floor lowers the step distance
+    single_distance = blend(single_minimum, single_second, params[epoch].scalars);
+    if (wanted.check_distance && kind == PASS_STEP &&
+        longint'(wanted.record.distance) < single_distance) begin
+      covered[COVER_SECOND_FLOOR]++;
+    end
+    // Z = 3R/4 lowers D by about 9R/64, which is nothing below R = 8
+    if (directed && CFG.smooth_blend && radius >= 8 &&
+        longint'(wanted.record.distance) >= single_distance) begin
+      errors++;
+      $display("ERROR directed step in slot %0d left the blend unchanged (R %0d)", slot, radius);
+    end
 
     if (kind == PASS_FINISH) covered[COVER_FINISH]++;
     if (error) covered[COVER_ERROR]++;
@@ -329,8 +400,9 @@ module tb_fold;
 
   initial begin
     int seed;
-    errors  = 0;
-    feeding = 0;
+    errors        = 0;
+    feeding       = 0;
+    directed_done = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -362,7 +434,8 @@ module tb_fold;
       cover_e which;
       which = cover_e'(c);
       $display("  %-22s %0d", which.name(), covered[c]);
-      if (covered[c] == 0 && (CFG.smooth_blend || !(which inside {COVER_BLENDED, COVER_SATURATED})))
+      if (covered[c] == 0 &&
+          (CFG.smooth_blend || !(which inside {COVER_BLENDED, COVER_SATURATED, COVER_SECOND_FLOOR})))
       begin
         errors++;
         $display("ERROR case %s never reached", which.name());
