@@ -82,9 +82,10 @@ returned in that cycle (0 to 2). The scheduler starts with
 ----------
 
 For STEP the box stage computes the bound of every existing candidate and
-selects those within their margin (``group_mask``), and the box floor over the
-others. For REPLAY ``group_mask`` is the issued pending mask and the floor is
-not used. The pass builder places the candidates of ``group_mask`` in
+selects those within their margin (``group_mask``). The two smallest bounds
+of the others are the box floors (``floor`` and ``floor_second``), formed by
+a ``chf_min2_tree`` with one register per level. For REPLAY ``group_mask`` is
+the issued pending mask and the floors are not used. The pass builder places the candidates of ``group_mask`` in
 candidate order, four to a pass, in ceil(popcount / 4) passes with a minimum
 of one. The passes of one group are pushed together and leave the FIFO on
 consecutive cycles. ``group_first`` and ``group_last`` mark them. TOKEN and
@@ -101,6 +102,11 @@ them. A head slot is taken in FIFO order when its bank read is issued and is
 filled ``RAM_READ_LATENCY`` cycles later, so the head keeps one pop per cycle
 while passes wait in the banks. The FIFO pops whenever its oldest head slot
 is filled. A pass holds its credit while it is in a bank or a head slot.
+
+In a build without smooth blending ``floor_second`` is held at FIX_MAX. The
+floor tree builds no second value, the pass FIFO banks leave out the field
+(it is the top field of ``pass_t``), and ``chf_xform``, ``chf_bcache`` and
+``chf_trilin`` register the constant, which synthesis removes.
 
 3.4 Lanes after the box stage
 -----------------------------
@@ -125,7 +131,7 @@ VALUE with the distance of section 6.6 of the interface specification.
 --------
 
 ``chf_fold`` keeps its own pending mask per ray. On the first pass of a STEP
-group the accumulator starts at the box floor and the mask at
+group the accumulator pair starts at the two box floors and the mask at
 ``group_mask``. On the first pass of a REPLAY group both are read from the
 fold RAM, which was written when the previous group ended with samples
 pending. A VALUE lane is folded only if its candidate is pending, and its
@@ -172,7 +178,7 @@ cycles from a record entering the unit to its result leaving it.
 Stage                        Latency Made of
 ============================ ======= ==========================================
 ``chf_box``, issue to push   14      Table access (2) and read (2), bound (6),
-                                     selection (1), box floor tree (3)
+                                     selection (1), floor pair tree (3)
 Pass FIFO, push to pop       1       Through the head when the banks are empty
 ``chf_xform``                10      Table access (2) and read (2), partial
                                      products (1), adder tree (3),

@@ -271,9 +271,11 @@ The following table gives the findings.
        the blend as one box floor, so the blended distance exceeds the true
        one and a ray passes through the fillet between them
      - Medium
-     - None in this release. The two smallest box bounds of the unselected
-       candidates should both enter the blend
-     - Known issue
+     - The two smallest box bounds of the unselected candidates travel with
+       the pass as ``floor`` and ``floor_second`` and both enter the blend
+       (interface specification, sections 6.3 and 6.7)
+     - ``dv/unit/box``, ``dv/unit/fold`` (directed steps with two close
+       floors)
    * - A5
      - The design document still gave the box bound as the value of an
        outside lane

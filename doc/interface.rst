@@ -544,9 +544,10 @@ computed exactly (33 bits). Then
 
 is a lower bound of the Euclidean distance from the position to the box,
 because 9/16 is less than 1/sqrt(3). Candidate c is selected when B <= MARGIN.
-Candidates at or above the list's count do not exist. The box floor F is the
-minimum of B over the existing candidates that are not selected, or FIX_MAX
-if there are none.
+Candidates at or above the list's count do not exist. The box floors
+F1 <= F2 are the two smallest values of B over the existing candidates that
+are not selected. F2 is FIX_MAX when fewer than two of them are not
+selected, and F1 is FIX_MAX when none is.
 
 6.4 Grid transform
 ------------------
@@ -599,19 +600,25 @@ the end of the pass group that sampled it.
 6.7 Step distance
 -----------------
 
-The values of the step are the value of every selected candidate and the box
-floor F. Without smooth blending (stripped build, or BLEND_RADIUS = 0) the
-step distance is their minimum, d = m1.
+The values of the step are the value of every selected candidate and the two
+box floors F1 and F2. Without smooth blending (stripped build, or
+BLEND_RADIUS = 0) the step distance is their minimum, d = m1, and F2 has no
+effect.
 
 With smooth blending, let m1 <= m2 be the two smallest values of that
-multiset (m2 = FIX_MAX if there is only one). With R = BLEND_RADIUS and
-Q = BLEND_FACTOR,
+multiset. With R = BLEND_RADIUS and Q = BLEND_FACTOR,
 
   Z = max(R - (m2 - m1), 0)
   D = m1 - floor(Z * Z * Q / 2^32)
 
 exactly. The blend is order-independent, so the order in which candidates
-are sampled never changes the result. R must be below 2^20.
+are sampled does not change the result. R must be below 2^20.
+
+D does not exceed the blend of the true distances, because the blend is
+nondecreasing in m1 and in m2 and the two smallest of a set of lower bounds
+are lower bounds of the two smallest true values. This holds for Q at most
+2^30 / R, the raw value of q = 1/(4r). A larger Q can make D fall as m1
+rises, and the bound then does not hold.
 
 7 Cone step
 ===========
