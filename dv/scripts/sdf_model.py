@@ -354,25 +354,29 @@ def blend(values, radius, factor):
     return m1 - ((z * z * factor) >> 32)
 
 
-def step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events, selected=None):
+def step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events, selected=None,
+                  single_floor=False):
     values = []
-    box_floor = FIX_MAX
+    bounds = []
     for n in candidates:
         instance = epoch.instances[n]
         bound = box_bound(instance, p)
 
-        # 6.3 selected when B <= MARGIN, else B joins the box floor F
+        # 6.3 selected when B <= MARGIN, else B is a box floor candidate
         if bound <= instance.margin:
             values.append(candidate_value(epoch, memory, atlas_base, instance, p, events))
         else:
-            box_floor = min(box_floor, bound)
+            bounds.append(bound)
 
     if selected is not None:
         selected.append(len(values))
 
-    # 6.7 the values are every selected candidate and F
-    values.append(box_floor)
+    # 6.7 the values are every selected candidate and the floors F1 <= F2
+    floors = sorted(bounds)[:2] + [FIX_MAX, FIX_MAX]
+    values += floors[:1] if single_floor else floors[:2]
     if smooth_build and epoch.blend_radius != 0:
+        if len(bounds) > 1 and floors[1] - floors[0] < epoch.blend_radius:
+            events.add("second_floor")
         distance = blend(values, epoch.blend_radius, epoch.blend_factor)
         if distance != min(values):
             events.add("blended")
@@ -421,7 +425,7 @@ def read_list(memory, address):
 
 
 def trace_ray(epoch, memory, atlas_base, ray_address, list_address, smooth_build=True,
-              trace=None, selected=None):
+              trace=None, selected=None, single_floor=False):
     events = set()
     origin, direction, tmin, tmax = read_ray(memory, ray_address)
     count, indices = read_list(memory, list_address)
@@ -441,7 +445,7 @@ def trace_ray(epoch, memory, atlas_base, ray_address, list_address, smooth_build
     while True:
         p = position(origin, direction, t)
         distance = step_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events,
-                                 selected)
+                                 selected, single_floor)
 
         # 7.2 step 1, D < floor(E * T / 2^16) ends the ray in shadow
         if distance < (epoch.epsilon * t) >> 16:
@@ -472,13 +476,14 @@ def trace_ray(epoch, memory, atlas_base, ray_address, list_address, smooth_build
         t = t_next
 
 
-def run_job(job, smooth_build=True, selected=None):
+def run_job(job, smooth_build=True, selected=None, single_floor=False):
     """Integer results of one posted job, or an empty list if its epoch never existed."""
     if job.epoch is None:
         return []
     return [trace_ray(job.epoch, job.memory, job.atlas_base,
                       (job.ray_base + 32 * i) & 0xFFFF_FFFF,
-                      (job.list_base + 32 * i) & 0xFFFF_FFFF, smooth_build, None, selected)
+                      (job.list_base + 32 * i) & 0xFFFF_FFFF, smooth_build, None, selected,
+                      single_floor)
             for i in range(job.count)]
 
 
@@ -624,8 +629,9 @@ def float_job(job, smooth_build=True, record=None):
         rays_now = np.nonzero(active)[0]
         n = len(rays_now)
         p = origin[rays_now] + t[rays_now, None] * direction[rays_now]
-        values = np.full((n, CANDIDATES + 1), np.inf)
+        values = np.full((n, CANDIDATES + 2), np.inf)
         box_floor = np.full(n, FIX_MAX_FLOAT)
+        second_floor = np.full(n, FIX_MAX_FLOAT)
 
         # Candidates
         for c in range(CANDIDATES):
@@ -637,7 +643,9 @@ def float_job(job, smooth_build=True, record=None):
             bound = np.minimum(FIX_MAX_FLOAT,
                                np.maximum(excess.max(axis=1), 9.0 / 16.0 * excess.sum(axis=1)))
             selected = exists & (bound <= table.margin[which])
-            box_floor = np.where(exists & ~selected, np.minimum(box_floor, bound), box_floor)
+            floor_bound = np.where(exists & ~selected, bound, FIX_MAX_FLOAT)
+            second_floor = np.minimum(second_floor, np.maximum(box_floor, floor_bound))
+            box_floor = np.minimum(box_floor, floor_bound)
 
             g = np.einsum("nij,nj->ni", table.matrix[which], p) + table.translate[which]
             size = np.exp2(table.grid_log2[which]).astype(float)
@@ -662,6 +670,7 @@ def float_job(job, smooth_build=True, record=None):
                     value[sampled] = v * table.dist_scale[which[sampled]]
             values[:, c] = np.where(selected, value, np.inf)
         values[:, CANDIDATES] = box_floor
+        values[:, CANDIDATES + 1] = second_floor
 
         # Step distance
         if blending:

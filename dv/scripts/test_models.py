@@ -184,6 +184,76 @@ check("float record first step", record[0][0][1:3], (1.0, True))
 check("float record second step simple", record[0][1][2], False)
 
 # ============================================================================
+# Box floors
+# ============================================================================
+
+class FloorEpoch:
+
+    def __init__(self, instances, radius=0x8000, factor=0x8000):
+        self.instances = instances
+        self.blend_radius = radius
+        self.blend_factor = factor
+
+
+def slab(low, high, margin=0):
+    wide = 0x100_0000
+    return instance(box_min=(low, -wide, -wide), box_max=(high, wide, wide), margin=margin)
+
+
+def floor_distance(instances, single_floor=False, smooth_build=True, **blend):
+    events = set()
+    return model.step_distance(FloorEpoch(instances, **blend), None, 0, [0, 0, 0],
+                               range(len(instances)), smooth_build, events, None, single_floor)
+
+
+# Slabs at box bounds 0x10000, 0x14000 and 0x30000 from the origin
+near = slab(0x10000, 0x20000)
+next_near = slab(-0x24000, -0x14000)
+far = slab(0x30000, 0x40000)
+margin_only = instance(box_min=(-1, -1, -1), box_max=(1, 1, 1), margin=0x12000, log2=(0, 0, 0),
+                       translate=(-1, 0, 0))
+
+check("floor F2 blends", floor_distance([near, next_near]), 0xF800)
+check("floor F2 from three", floor_distance([far, next_near, near]), 0xF800)
+check("floor single rule", floor_distance([near, next_near], single_floor=True), 0x10000)
+check("floor one unselected", floor_distance([near]), 0x10000)
+check("floor F2 beyond radius", floor_distance([near, far]), 0x10000)
+check("floor none unselected", floor_distance([]), model.FIX_MAX - 0x2000)
+check("floor with selected value", floor_distance([margin_only, next_near, near]), 0xEE00)
+check("floor without blend", floor_distance([near, next_near], radius=0), 0x10000)
+check("floor stripped build", floor_distance([near, next_near], smooth_build=False), 0x10000)
+
+
+# A ray down the gap between two slabs, both unselected with equal floors of
+# 1.0, R = 2.0 and Q = 1 / 8, so that the blend halves every step
+def gap_scene():
+    lines = ["reg 40 100", "reg 44 0", "reg 48 10", "reg 4c 8000", "reg 50 20000",
+             "reg 54 2000", "reg 58 200000", "reg 5c 2"]
+    for n, (low, high) in enumerate([(-0x30000, -0x10000), (0x10000, 0x30000)]):
+        words = [low, -0x100_0000, -0x100_0000, high, 0x100_0000, 0x100_0000]
+        lines += [f"reg {0x400 + 64 * n + 4 * w:x} {word & 0xFFFF_FFFF:x}"
+                  for w, word in enumerate(words)]
+    lines.append("commit")
+    record = [0, 0, 0, 0, 0x4000, 0, 0x38000, 0]
+    lines.append("beat 300000 " + "".join(f"{w:08x}" for w in reversed(record)))
+    lines.append(f"beat 310000 {0x010002:064x}")
+    lines += ["job 300000 310000 320000 1 1", "run"]
+    return model.Scene.parse(lines, "gap")
+
+
+gap_job = gap_scene().jobs[0]
+gap_result = model.run_job(gap_job)[0]
+check("gap two floors", (gap_result.status, gap_result.steps), (model.LIT, 8))
+check("gap single floor", model.run_job(gap_job, True, None, True)[0].steps, 4)
+check("gap stripped build", model.run_job(gap_job, False)[0].steps, 4)
+gap_float = model.float_job(gap_job)
+check("gap float64 two floors", (int(gap_float["status"][0]), int(gap_float["steps"][0])),
+      (model.LIT, 8))
+check("gap float64 visibility",
+      abs(int(gap_float["visibility"][0]) - gap_result.visibility) <= 2, True)
+check("gap float64 stripped build", int(model.float_job(gap_job, False)["steps"][0]), 4)
+
+# ============================================================================
 # Smoke case
 # ============================================================================
 
