@@ -166,12 +166,15 @@ class chf_ref_model;
   bit                  smooth_build;
   bit           [31:0] atlas_base;
   bit                  trace;
+  // Former rule of one box floor, kept to show that a case depends on F2
+  bit                  single_floor;
 
   function new(chf_mem_model mem);
     this.mem     = mem;
     smooth_build = 1;
     atlas_base   = 0;
     trace        = 0;
+    single_floor = 0;
   endfunction
 
   // Byte offset of sample (x, y, z) in a brick (section 4.7)
@@ -446,6 +449,7 @@ class chf_ref_model;
       bit     selected       [8];
       int     selected_count;
       longint box_floor;
+      longint second_floor;
       longint smallest;
       longint second;
       longint distance;
@@ -465,6 +469,7 @@ class chf_ref_model;
       // Box bound and selection (section 6.3)
       selected_count = 0;
       box_floor      = FIX_MAX_L;
+      second_floor   = FIX_MAX_L;
       for (int c = 0; c < count; c++) begin
         longint excess [3];
         longint bound;
@@ -485,16 +490,23 @@ class chf_ref_model;
         bounds[c] = bound;
         margin    = unsigned32(epoch.inst_word(index, 6));
         selected[c] = bound <= margin;
-        if (selected[c]) selected_count++;
-        else if (bound < box_floor) box_floor = bound;
+        if (selected[c]) begin
+          selected_count++;
+        end else if (bound < box_floor) begin
+          second_floor = box_floor;
+          box_floor    = bound;
+        end else if (bound < second_floor) begin
+          second_floor = bound;
+        end
       end
+      if (single_floor) second_floor = FIX_MAX_L;
       result.selected_hist[selected_count]++;
       if (selected_count > result.max_selected) result.max_selected = selected_count;
       if (selected_count > 4) result.two_pass_steps++;
 
       // Values of the step, smallest two of the multiset (section 6.7)
       smallest = box_floor;
-      second   = FIX_MAX_L;
+      second   = second_floor;
       failed   = 0;
       for (int c = 0; c < count; c++) begin
         longint value;
@@ -534,7 +546,7 @@ class chf_ref_model;
 
       if (trace)
         $display(
-            "  step %0d t=%0d pos=(%0d %0d %0d) selected=%0d floor=%0d d=%0d a=%0d",
+            "  step %0d t=%0d pos=(%0d %0d %0d) selected=%0d floors=%0d %0d d=%0d a=%0d",
             steps,
             t,
             position[0],
@@ -542,6 +554,7 @@ class chf_ref_model;
             position[2],
             selected_count,
             box_floor,
+            second_floor,
             distance,
             aperture
         );
