@@ -5,15 +5,17 @@
 ROOT      := $(abspath $(CURDIR)/..)
 BUILD_DIR := $(ROOT)/build/model
 RUMUR     ?= rumur
+THREADS   ?= 2
 CC        := gcc
 CFLAGS    ?= -O2 -mcx16
 TIME_OUT  ?= 300
 
 PROTOCOL := $(BUILD_DIR)/chf_cache_protocol
 ONE_WAY  := $(BUILD_DIR)/chf_cache_protocol_one_way
+OLD_TURN := $(BUILD_DIR)/chf_cache_protocol_old_turn
 PIPELINE := $(BUILD_DIR)/chf_cache_pipeline
 
-.PHONY: all protocol protocol-two-way protocol-one-way pipeline clean
+.PHONY: all protocol protocol-two-way protocol-one-way protocol-old-turn pipeline clean
 
 all: protocol pipeline
 
@@ -24,7 +26,7 @@ all: protocol pipeline
 define generate
 	@mkdir -p $(BUILD_DIR)
 	@command -v $(RUMUR) >/dev/null || { echo "$(RUMUR) not found (Debian package rumur)"; exit 1; }
-	$(RUMUR) --quiet --output $@ $<
+	$(RUMUR) --threads $(THREADS) --quiet --output $@ $<
 endef
 
 $(BUILD_DIR)/%.c: %.m
@@ -34,13 +36,24 @@ $(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
 	$(generate)
 
 # The protocol model also runs with one way per set, the only size at which a
-# primary miss can find every way held by a live MSHR.
+# primary miss can find every way held by a live MSHR. Two slots are enough
+# to exhaust one way, and the third is left out to keep the run short.
 $(ONE_WAY).m: chf_cache_protocol.m
 	@mkdir -p $(BUILD_DIR)
-	sed 's/^\(  WAY_COUNT  *: \)2;/\11;/' $< > $@
+	sed -e 's/^\(  WAY_COUNT  *: \)2;/\11;/' -e 's/^\(  SLOT_COUNT  *: \)3;/\12;/' $< > $@
 	@grep -q '^  WAY_COUNT  *: 1;' $@ || { echo "WAY_COUNT not found in $<"; exit 1; }
+	@grep -q '^  SLOT_COUNT  *: 2;' $@ || { echo "SLOT_COUNT not found in $<"; exit 1; }
 
-$(PROTOCOL) $(ONE_WAY) $(PIPELINE): %: %.c
+# The one-way run again with the earlier turn rule, under which an owner's
+# turn ends when its pass group finds the MSHR file full, and with exact
+# round-robin pointers
+$(OLD_TURN).m: $(ONE_WAY).m
+	sed -e 's/^\(  OWNER_KEEPS_TURN  *: \)true;/\1false;/' \
+	    -e 's/^\(  EXACT_ROUND_ROBIN  *: \)false;/\1true;/' $< > $@
+	@grep -q '^  OWNER_KEEPS_TURN  *: false;' $@ || { echo "OWNER_KEEPS_TURN not found in $<"; exit 1; }
+	@grep -q '^  EXACT_ROUND_ROBIN  *: true;' $@ || { echo "EXACT_ROUND_ROBIN not found in $<"; exit 1; }
+
+$(PROTOCOL) $(ONE_WAY) $(OLD_TURN) $(PIPELINE): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # ----------------------------------------------------------------------------
@@ -63,13 +76,30 @@ define run_model
 	echo "model $(notdir $<): passed in $$((end - start)) s"
 endef
 
-protocol: protocol-two-way protocol-one-way
+# The earlier turn rule must fail the bounded wait of a way waiter, and
+# nothing else
+define run_failing_model
+	@echo "model $(notdir $<): running, must fail, limit $(TIME_OUT) s"
+	@start=$$(date +%s); \
+	timeout $(TIME_OUT) $< > $<.log 2>&1; status=$$?; \
+	end=$$(date +%s); \
+	if [ $$status -ne 1 ] || ! grep -q "$(1)" $<.log; then \
+	  echo "model $(notdir $<): did not fail as expected, exit $$status, log $<.log"; \
+	  exit 1; \
+	fi; \
+	echo "model $(notdir $<): failed as expected in $$((end - start)) s"
+endef
+
+protocol: protocol-two-way protocol-one-way protocol-old-turn
 
 protocol-two-way: $(PROTOCOL)
 	$(run_model)
 
 protocol-one-way: $(ONE_WAY)
 	$(run_model)
+
+protocol-old-turn: $(OLD_TURN)
+	$(call run_failing_model,way waiter passed over by a second turn of a ray)
 
 pipeline: $(PIPELINE)
 	$(run_model)

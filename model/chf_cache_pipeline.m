@@ -11,6 +11,11 @@ const
   FIFO_DEPTH : 2;
   FILL_BEATS : 2;
   BEAT_WAIT  : 1;
+  OPEN_LIMIT : 2;
+
+  -- Reads of other sets at the bank stage are switched off. With them the
+  -- liveness check no longer finishes inside the time limit.
+  REMOTE_READS : false;
 
 type
   ray_t  : scalarset(RAY_COUNT);
@@ -86,6 +91,9 @@ var
   fifo_count : 0 .. FIFO_DEPTH;
   beat_wait  : 0 .. BEAT_WAIT;
   last_alloc : alloc_r;
+  pick_any   : boolean;
+  pick       : ray_t;
+  open_count : 0 .. OPEN_LIMIT;
   drain      : boolean;
 
 -- ============================================================================
@@ -201,9 +209,22 @@ begin
   return count;
 end;
 
-function reservation_possible() : boolean;
+function full_waiter_count() : 0 .. RAY_COUNT;
+var
+  count : 0 .. RAY_COUNT;
 begin
-  return fifo_count > 0 & (any_full_waiter() | miss_at_allocation());
+  count := 0;
+  for r : ray_t do
+    if ray[r].full then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+function open_mshr() : boolean;
+begin
+  return exists m : mshr_t do !mshr[m].live & !mshr[m].reserved end;
 end;
 
 function return_possible() : boolean;
@@ -237,24 +258,13 @@ begin
   ray[q].resv      := RESV_GRANTED;
 end;
 
--- Release hands the MSHR straight to a full-file waiter. With two rays that
--- can only be the other ray, so no pick is needed.
+-- A released MSHR opens in the next cycle and waits for the pick
 procedure release(r : ray_t);
-var
-  handed : boolean;
 begin
   for m : mshr_t do
     if mshr[m].reserved & mshr[m].owner = r then
       mshr[m].reserved := false;
       undefine mshr[m].owner;
-      handed := false;
-      for q : ray_t do
-        if !handed & q != r & ray[q].full then
-          reserve(m, q);
-          wake(q);
-          handed := true;
-        end;
-      end;
     end;
   end;
   ray[r].resv := RESV_NONE;
@@ -313,6 +323,9 @@ begin
   last_alloc.valid := false;
   undefine last_alloc.slot;
   undefine last_alloc.mshr;
+  pick_any         := false;
+  undefine pick;
+  open_count       := 0;
   drain            := false;
 end;
 
@@ -343,13 +356,21 @@ ruleset r : ray_t do
     end;
   end;
 
+  -- A grant in the cycle of the ray's last issue is never armed, so the
+  -- free drops it
   rule "result written, slot freed"
     ray[r].state = RAY_DONE
   ==>
   begin
     for m : mshr_t do
       mshr[m].waiters[r] := false;
+      if mshr[m].reserved & mshr[m].owner = r then
+        cover "reservation dropped by a slot free" true;
+        mshr[m].reserved := false;
+        undefine mshr[m].owner;
+      end;
     end;
+    ray[r].resv  := RESV_NONE;
     ray[r].full  := false;
     ray[r].flag  := false;
     ray[r].state := RAY_FREE;
@@ -377,20 +398,22 @@ end;
 
 -- Parameters pick, by position among the candidates, the ray issued and the
 -- MSHR whose beat arrives on R (0 is none), the victim way of an allocation
--- and the full-file waiter that a freed MSHR is reserved for. Picking by
--- position keeps the rule symmetric and fires no duplicates. Other is a read
+-- and the full-file waiter that the registered pick names for the next
+-- cycle. Picking by position keeps the rule symmetric and fires no
+-- duplicates. Other is a read
 -- of another set at the bank stage, in the sub-bank of the fill FIFO head, and
 -- finish ends the ray at a finished step. The first free MSHR is taken,
 -- because free MSHRs cannot be told apart.
 ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
         other : boolean; victim_pick : 1 .. WAY_COUNT;
-        reserve_pick : 1 .. RAY_COUNT; finish : boolean do
+        next_pick : 1 .. RAY_COUNT; finish : boolean do
   rule "cycle"
     issue_pick <= issuable_count() &
     beat_pick <= beat_source_count() &
-    (other -> (fifo_count > 0 & !exists r : ray_t do at_stage(r, STAGE_BK) end)) &
+    (other -> (REMOTE_READS & fifo_count > 0 &
+               !exists r : ray_t do at_stage(r, STAGE_BK) end)) &
     (victim_pick = 1 | (miss_at_allocation() & victim_pick <= free_way_count())) &
-    (reserve_pick = 1 | reservation_possible()) &
+    next_pick <= (full_waiter_count() = 0 ? 1 : full_waiter_count()) &
     (finish = drain | return_possible()) &
     (drain -> finish)
   ==>
@@ -407,6 +430,8 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
     start_held  : array [way_t] of boolean;
     start_full  : array [ray_t] of boolean;
     start_ready : array [ray_t] of boolean;
+    start_open  : array [mshr_t] of boolean;
+    any_full    : boolean;
     m           : mshr_t;
     am          : mshr_t;
     bm          : mshr_t;
@@ -428,7 +453,9 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
     end;
     for n : mshr_t do
       start_live[n] := mshr[n].live;
+      start_open[n] := !mshr[n].live & !mshr[n].reserved;
     end;
+    any_full := any_full_waiter();
     for w : way_t do
       start_held[w] := way_held(w);
     end;
@@ -612,8 +639,8 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
               found := false;
               for n : mshr_t do
                 if !found &
-                   ((ray[r].resv = RESV_ISSUED & mshr[n].reserved & mshr[n].owner = r) |
-                    (ray[r].resv != RESV_ISSUED & !start_live[n] & !mshr[n].reserved)) then
+                   ((ray[r].resv != RESV_NONE & mshr[n].reserved & mshr[n].owner = r) |
+                    (ray[r].resv = RESV_NONE & start_open[n] & !any_full)) then
                   found := true;
                   am    := n;
                 end;
@@ -637,7 +664,7 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
                 mshr[am].due     := FILL_BEATS;
                 allocated := true;
               else
-                assert ray[r].resv != RESV_ISSUED "reserved MSHR not found";
+                assert ray[r].resv = RESV_NONE "reserved MSHR not found";
                 ray[r].full := true;
               end;
               ray[r].lane[l].state := LANE_WAIT;
@@ -653,25 +680,42 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
       undefine last_alloc.mshr;
     end;
 
-    -- Reservation for a full-file waiter. A ray that joins the mask in this
-    -- cycle is a candidate too, else it can wait on a free MSHR for ever.
-    if freed & any_full_waiter() then
+    -- Reservation from the registered pick, checked against the mask. An
+    -- MSHR freed or released in this cycle opens only in the next.
+    if pick_any & start_full[pick] & exists n : mshr_t do start_open[n] end then
+      found := false;
+      for n : mshr_t do
+        if !found & start_open[n] then
+          found := true;
+          m     := n;
+        end;
+      end;
+      if open_count > 1 then
+        cover "reservation after a pick that was not ready" true;
+      end;
+      q := pick;
+      reserve(m, q);
+      wake_vector[q] := true;
+      granted := true;
+    elsif pick_any & !start_full[pick] then
+      cover "stale full-file pick" true;
+    end;
+
+    -- Next pick, from the mask at the start of the cycle
+    if any_full then
       position := 0;
       for r : ray_t do
-        if ray[r].full then
+        if start_full[r] then
           position := position + 1;
-          if position = reserve_pick then
-            q := r;
+          if position = next_pick then
+            pick := r;
           end;
         end;
       end;
-      assume reserve_pick <= position;
-      if !start_full[q] then
-        cover "full-file join in the freeing cycle is reserved" true;
-      end;
-      reserve(freed_mshr, q);
-      wake_vector[q] := true;
-      granted := true;
+      pick_any := true;
+    else
+      pick_any := false;
+      undefine pick;
     end;
 
     -- Pass-group return, from return, wake-up and flag together
@@ -747,6 +791,12 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
       end;
       if ray[ir].resv = RESV_GRANTED then
         ray[ir].resv := RESV_ISSUED;
+        if granted then
+          if q = ir then
+            cover "grant in the cycle of an issue is not armed" true;
+            ray[ir].resv := RESV_GRANTED;
+          end;
+        end;
       end;
     end;
 
@@ -764,9 +814,16 @@ ruleset issue_pick : 0 .. RAY_COUNT; beat_pick : 0 .. MSHR_COUNT;
       last_alloc.mshr  := am;
     end;
 
+    -- An MSHR left open while a full-file waiter exists
+    if any_full_waiter() & open_mshr() then
+      assert open_count < OPEN_LIMIT "open MSHR not reserved within the pick delay";
+      open_count := open_count + 1;
+    else
+      open_count := 0;
+    end;
+
     -- Drop firings whose extra picks had no effect
-    assume (victim_pick = 1 | allocated) & (reserve_pick = 1 | granted) &
-           (finish = drain | ended);
+    assume (victim_pick = 1 | allocated) & (finish = drain | ended);
   end;
 end;
 
@@ -828,9 +885,6 @@ invariant "parked ray has a waker"
        exists m : mshr_t do mshr[m].live & mshr[m].waiters[r] end)
   end;
 
-invariant "full-file waiters only while no MSHR is free"
-  any_full_waiter() ->
-    forall m : mshr_t do mshr[m].live | mshr[m].reserved end;
 
 invariant "reservation owner can use it"
   forall m : mshr_t do

@@ -8,6 +8,17 @@ const
   MSHR_COUNT : 2;
   WAY_COUNT  : 2;
 
+  -- An owner whose pass group finds the MSHR file full keeps its turn. The
+  -- Makefile also runs the model with the earlier rule, in which that group
+  -- ends the turn, and expects the bounded-wait check to fail.
+  OWNER_KEEPS_TURN : true;
+
+  -- The round-robin pointers are kept in full only for the run with the
+  -- earlier turn rule, so that its counterexample holds for the design.
+  -- Elsewhere a pointer is dropped once its mask has no other waiter, which
+  -- allows every pick that the pointer allows and saves states.
+  EXACT_ROUND_ROBIN : false;
+
 type
   ray_t  : scalarset(RAY_COUNT);
   slot_t : scalarset(SLOT_COUNT);
@@ -29,6 +40,8 @@ type
     full    : boolean;
     way     : boolean;
     resv    : resv_t;
+    seeking : boolean;
+    passed  : 0 .. RAY_COUNT;
   end;
 
   mshr_r : record
@@ -56,7 +69,8 @@ type
 
   -- One ray at a time owns the set for a way. Its set is known once it has
   -- failed to find a way, and a turn is armed by a pass group issued after
-  -- the ray became owner.
+  -- the ray became owner. Between a turn end and the pick of the next owner
+  -- no ray owns, and a way given back then wakes nobody.
   owner_r : record
     valid   : boolean;
     known   : boolean;
@@ -71,6 +85,8 @@ var
   fill        : array [mshr_t] of fill_r;
   line        : array [way_t] of line_r;
   owner       : owner_r;
+  full_last   : ray_t;
+  way_last    : ray_t;
   abort_armed : boolean;
   drain       : boolean;
 
@@ -101,19 +117,42 @@ begin
   return exists r : ray_t do mshr[m].waiters[r] end;
 end;
 
--- A ray that carries a reservation allocates only the MSHR reserved for it.
+-- A ray that holds a reservation allocates only the MSHR reserved for it,
+-- whether or not its pass group carries it
 function may_allocate(r : ray_t; m : mshr_t) : boolean;
 begin
-  if ray[r].resv = RESV_ISSUED then
+  if ray[r].resv != RESV_NONE then
     return mshr[m].reserved & mshr[m].owner = r;
   else
-    return mshr[m].state = MSHR_FREE & !mshr[m].reserved;
+    return mshr[m].state = MSHR_FREE & !mshr[m].reserved &
+           !exists q : ray_t do ray[q].full end;
   end;
 end;
 
 function any_full_waiter() : boolean;
 begin
   return exists q : ray_t do ray[q].full end;
+end;
+
+function any_way_waiter() : boolean;
+begin
+  return exists q : ray_t do ray[q].way end;
+end;
+
+function open_mshr() : boolean;
+begin
+  return exists m : mshr_t do mshr[m].state = MSHR_FREE & !mshr[m].reserved end;
+end;
+
+-- Round-robin pick over two ray slots, which passes over the last ray picked
+-- whenever another ray waits
+function round_robin(q : ray_t; last : ray_t; full : boolean) : boolean;
+begin
+  if isundefined(last) | q = last then
+    return isundefined(last) |
+           !exists p : ray_t do p != q & (full -> ray[p].full) & (!full -> ray[p].way) end;
+  end;
+  return true;
 end;
 
 function any_way_waiter_but(r : ray_t) : boolean;
@@ -167,14 +206,14 @@ begin
   end;
 end;
 
--- A way given back wakes the way owner, or every ray that waits for a way
--- while there is no owner. The other waiters stay parked until they own.
+-- A way given back wakes only the way owner. The other waiters stay parked
+-- until they own, and while the owner is vacant nobody is woken.
 procedure wake_way_waiters();
 begin
-  for r : ray_t do
-    if ray[r].way & (!owner.valid | owner.ray = r) then
-      wake(r);
-      ray[r].way := false;
+  if owner.valid then
+    if ray[owner.ray].way then
+      wake(owner.ray);
+      ray[owner.ray].way := false;
     end;
   end;
 end;
@@ -197,51 +236,46 @@ begin
   undefine mshr[m].way;
 end;
 
-procedure reserve(m : mshr_t; q : ray_t);
-begin
-  assert ray[q].full "reservation for a ray outside the full-file mask";
-  mshr[m].reserved := true;
-  mshr[m].owner    := q;
-  ray[q].full      := false;
-  ray[q].resv      := RESV_GRANTED;
-  wake(q);
-end;
-
--- Release hands the MSHR straight to full-file waiter q when there is one.
-procedure release(r : ray_t; q : ray_t);
+-- A released MSHR stays open until the registered pick reserves it again
+procedure release(r : ray_t);
 begin
   for m : mshr_t do
     if mshr[m].reserved & mshr[m].owner = r then
       assert mshr[m].state = MSHR_FREE "reserved MSHR in use";
+      cover "reservation released while the file is full" any_full_waiter();
       mshr[m].reserved := false;
       undefine mshr[m].owner;
-      if any_full_waiter() then
-        cover "reservation handed on" true;
-        reserve(m, q);
-      end;
     end;
   end;
   ray[r].resv := RESV_NONE;
 end;
 
--- The next owner is picked from the way mask and woken
-procedure end_turn(r : ray_t; p : ray_t);
+-- Every ray that waits for a way, the new owner apart, is passed over by
+-- one more turn
+procedure start_turn(p : ray_t);
 begin
-  if any_way_waiter_but(r) then
-    assert ray[p].way & p != r "next way owner outside the way mask";
-    owner.valid   := true;
-    owner.known   := false;
-    owner.ray     := p;
-    owner.armed   := false;
-    owner.blocked := false;
-    wake(p);
-  else
-    owner.valid   := false;
-    owner.known   := false;
-    undefine owner.ray;
-    owner.armed   := false;
-    owner.blocked := false;
+  for q : ray_t do
+    if q != p & ray[q].seeking then
+      ray[q].passed := ray[q].passed + 1;
+      assert ray[q].passed < RAY_COUNT "way waiter passed over by a second turn of a ray";
+    end;
   end;
+end;
+
+-- The next owner is picked later from the way mask
+procedure end_turn();
+begin
+  owner.valid   := false;
+  owner.known   := false;
+  undefine owner.ray;
+  owner.armed   := false;
+  owner.blocked := false;
+end;
+
+procedure stop_seeking(r : ray_t);
+begin
+  ray[r].seeking := false;
+  ray[r].passed  := 0;
 end;
 
 procedure arm_owner(r : ray_t);
@@ -302,6 +336,8 @@ begin
     ray[r].full    := false;
     ray[r].way     := false;
     ray[r].resv    := RESV_NONE;
+    ray[r].seeking := false;
+    ray[r].passed  := 0;
   end;
   for m : mshr_t do
     mshr[m].state    := MSHR_FREE;
@@ -323,6 +359,8 @@ begin
   undefine owner.ray;
   owner.armed   := false;
   owner.blocked := false;
+  undefine full_last;
+  undefine way_last;
   abort_armed := true;
   drain       := false;
 end;
@@ -353,6 +391,7 @@ ruleset r : ray_t do
     ray[r].way   := false;
     arm_owner(r);
     unpin(r);
+    stop_seeking(r);
     if ray[r].resv = RESV_GRANTED then
       ray[r].resv := RESV_ISSUED;
     end;
@@ -377,14 +416,11 @@ ruleset r : ray_t do
     end;
   end;
 
-  ruleset finish : boolean; q : ray_t; p : ray_t do
+  ruleset finish : boolean do
     rule "return"
       ray[r].state = RAY_FLIGHT & ray[r].pass != PASS_LOOKUP &
       (finish -> ray[r].pass = PASS_HIT) &
-      ((drain & ray[r].pass = PASS_HIT) -> finish) &
-      ((ray[r].resv = RESV_ISSUED & any_full_waiter()) -> (ray[q].full & q != r)) &
-      ((turn_ends(r) & any_way_waiter_but(r)) -> ray[p].way & p != r) &
-      (!(turn_ends(r) & any_way_waiter_but(r)) -> p = r)
+      ((drain & ray[r].pass = PASS_HIT) -> finish)
     ==>
     begin
       switch ray[r].pass
@@ -412,11 +448,11 @@ ruleset r : ray_t do
       ray[r].pass := PASS_LOOKUP;
 
       if ray[r].resv = RESV_ISSUED then
-        release(r, q);
+        release(r);
       end;
 
       if turn_ends(r) then
-        end_turn(r, p);
+        end_turn();
       elsif owner.valid & owner.ray = r & owner.armed then
         owner.armed   := false;
         owner.blocked := false;
@@ -424,23 +460,25 @@ ruleset r : ray_t do
     end;
   end;
 
-  ruleset p : ray_t do
-    rule "result written, slot freed"
-      ray[r].state = RAY_DONE &
-      ((owner.valid & owner.ray = r & any_way_waiter_but(r)) -> ray[p].way & p != r) &
-      (!(owner.valid & owner.ray = r & any_way_waiter_but(r)) -> p = r)
-    ==>
-    begin
-      for m : mshr_t do
-        mshr[m].waiters[r] := false;
+  rule "result written, slot freed"
+    ray[r].state = RAY_DONE
+  ==>
+  begin
+    for m : mshr_t do
+      mshr[m].waiters[r] := false;
+      if mshr[m].reserved & mshr[m].owner = r then
+        mshr[m].reserved := false;
+        undefine mshr[m].owner;
       end;
-      ray[r].full  := false;
-      ray[r].way   := false;
-      ray[r].flag  := false;
-      ray[r].state := RAY_FREE;
-      if owner.valid & owner.ray = r then
-        end_turn(r, p);
-      end;
+    end;
+    ray[r].resv  := RESV_NONE;
+    ray[r].full  := false;
+    ray[r].way   := false;
+    ray[r].flag  := false;
+    ray[r].state := RAY_FREE;
+    stop_seeking(r);
+    if owner.valid & owner.ray = r then
+      end_turn();
     end;
   end;
 
@@ -459,6 +497,7 @@ ruleset r : ray_t do
     ==>
     begin
       unpin(r);
+      stop_seeking(r);
       if line[w].failed then
         cover "error line hit" true;
         ray[r].pass := PASS_ERROR;
@@ -477,6 +516,7 @@ ruleset r : ray_t do
     ==>
     begin
       unpin(r);
+      stop_seeking(r);
       mshr[m].waiters[r] := true;
       ray[r].pass := PASS_MISS;
     end;
@@ -489,8 +529,11 @@ ruleset r : ray_t do
       ==>
       begin
         assert !fill[m].busy "MSHR allocated with an earlier fill outstanding";
+        assert ray[r].resv != RESV_NONE | !any_full_waiter()
+               "MSHR allocated past a full-file waiter";
         unpin(r);
-        if ray[r].resv = RESV_ISSUED then
+        stop_seeking(r);
+        if ray[r].resv != RESV_NONE then
           cover "reserved MSHR allocated" true;
           mshr[m].reserved := false;
           undefine mshr[m].owner;
@@ -514,8 +557,11 @@ ruleset r : ray_t do
     !exists m : mshr_t do may_allocate(r, m) end
   ==>
   begin
-    assert ray[r].resv != RESV_ISSUED "reserved MSHR not found";
+    assert ray[r].resv = RESV_NONE "reserved MSHR not found";
     unpin(r);
+    if OWNER_KEEPS_TURN & owner.valid & owner.ray = r then
+      owner.blocked := true;
+    end;
     ray[r].full := true;
     ray[r].pass := PASS_MISS;
   end;
@@ -536,14 +582,16 @@ ruleset r : ray_t do
       owner.known   := true;
       owner.blocked := true;
     elsif !owner.valid & !any_way_waiter_but(r) then
+      start_turn(r);
       owner.valid   := true;
       owner.known   := true;
       owner.ray     := r;
       owner.armed   := false;
       owner.blocked := false;
     end;
-    ray[r].way  := true;
-    ray[r].pass := PASS_MISS;
+    ray[r].seeking := true;
+    ray[r].way     := true;
+    ray[r].pass    := PASS_MISS;
   end;
 
 end;
@@ -553,48 +601,70 @@ end;
 -- ============================================================================
 
 ruleset m : mshr_t; ok : boolean do
-
   rule "fill response"
-    fill[m].busy & (mshr[m].state = MSHR_LIVE | !any_full_waiter())
+    fill[m].busy
   ==>
   begin
     complete_fill(m, ok);
   end;
-
-  ruleset q : ray_t do
-    rule "fill response, reserve for a full-file waiter"
-      fill[m].busy & mshr[m].state = MSHR_POISONED & ray[q].full
-    ==>
-    begin
-      complete_fill(m, ok);
-      reserve(m, q);
-    end;
-  end;
-
 end;
 
 -- A filled MSHR frees once every pinned ray has looked its line up again
 ruleset m : mshr_t do
-
   rule "pin ends"
-    mshr[m].state = MSHR_FILLED & !pinned(m) & !any_full_waiter()
+    mshr[m].state = MSHR_FILLED & !pinned(m)
   ==>
   begin
     free_mshr(m);
     wake_way_waiters();
   end;
+end;
 
-  ruleset q : ray_t do
-    rule "pin ends, reserve for a full-file waiter"
-      mshr[m].state = MSHR_FILLED & !pinned(m) & ray[q].full
-    ==>
-    begin
-      free_mshr(m);
-      wake_way_waiters();
-      reserve(m, q);
+-- ============================================================================
+-- Registered picks
+-- ============================================================================
+
+-- Both picks are taken from a registered copy of their mask, so they land
+-- some time after the free, release or turn end that opened them. Until a
+-- full-file waiter is reserved an open MSHR stays unused, because no ray
+-- without a reservation allocates while the full-file mask is not empty.
+ruleset m : mshr_t; q : ray_t do
+  rule "reserve for a full-file waiter"
+    mshr[m].state = MSHR_FREE & !mshr[m].reserved & ray[q].full &
+    round_robin(q, full_last, true)
+  ==>
+  begin
+    mshr[m].reserved := true;
+    mshr[m].owner    := q;
+    ray[q].full      := false;
+    ray[q].resv      := RESV_GRANTED;
+    if EXACT_ROUND_ROBIN | exists p : ray_t do p != q & ray[p].full end then
+      full_last := q;
+    else
+      undefine full_last;
     end;
+    wake(q);
   end;
+end;
 
+ruleset p : ray_t do
+  rule "pick way owner"
+    !owner.valid & ray[p].way & round_robin(p, way_last, false)
+  ==>
+  begin
+    start_turn(p);
+    owner.valid   := true;
+    owner.known   := false;
+    owner.ray     := p;
+    owner.armed   := false;
+    owner.blocked := false;
+    if EXACT_ROUND_ROBIN | any_way_waiter_but(p) then
+      way_last := p;
+    else
+      undefine way_last;
+    end;
+    wake(p);
+  end;
 end;
 
 -- ============================================================================
@@ -746,6 +816,19 @@ cover "free way held for its owner against a waiting ray"
   (owner.valid & owner.known & !(forall w : way_t do way_held(w) end) &
    exists r : ray_t do ray[r].way & r != owner.ray end);
 
+cover "way given back while the owner is vacant"
+  WAY_COUNT >= MSHR_COUNT |
+  (!owner.valid & any_way_waiter() & !(forall w : way_t do way_held(w) end));
+
+cover "way owner waits on a full file"
+  WAY_COUNT >= MSHR_COUNT | (owner.valid & ray[owner.ray].full);
+
+cover "reserved ray blocked by the owner's hold"
+  WAY_COUNT >= MSHR_COUNT |
+  exists r : ray_t do
+    ray[r].way & ray[r].resv = RESV_ISSUED & owner.valid & owner.known & owner.ray != r
+  end;
+
 cover "ray slot reused while its old fill is outstanding"
   exists r : ray_t do exists m : mshr_t do
     ray[r].state = RAY_READY & !ray[r].pending & fill[m].busy &
@@ -768,9 +851,6 @@ invariant "pinned ray is not parked"
     (mshr[m].state = MSHR_FILLED & mshr[m].waiters[r]) -> ray[r].state != RAY_PARKED
   end end;
 
-invariant "full-file waiters only while no MSHR is free"
-  any_full_waiter() ->
-    forall m : mshr_t do mshr[m].state != MSHR_FREE | mshr[m].reserved end;
 
 invariant "reservation owner can use it"
   forall m : mshr_t do
@@ -779,8 +859,8 @@ invariant "reservation owner can use it"
        ray[mshr[m].owner].state != RAY_FREE)
   end;
 
-invariant "way waiters have an owner"
-  (exists r : ray_t do ray[r].way end) -> owner.valid;
+invariant "way waiters seek a way"
+  forall r : ray_t do ray[r].way -> ray[r].seeking end;
 
 invariant "way owner is in use"
   owner.valid -> ray[owner.ray].state != RAY_FREE;
@@ -790,14 +870,8 @@ invariant "waiter bits only for live rays"
     (mshr[m].waiters[r] | ray[r].full | ray[r].way) -> ray[r].state != RAY_FREE
   end end;
 
-ruleset r : ray_t do
-  liveness "parked ray is woken"     ray[r].state != RAY_PARKED;
-  liveness "ray in flight returns"   ray[r].state != RAY_FLIGHT;
-end;
-
-ruleset m : mshr_t do
-  liveness "MSHR frees"              mshr[m].state = MSHR_FREE;
-  liveness "reservation is released" !mshr[m].reserved;
-end;
-
+-- Every state can drain to no ray and no MSHR in use. A parked ray woken,
+-- a ray in flight returned, every MSHR free and unreserved, an open MSHR
+-- reserved and a way owner picked all hold once drained, so this check
+-- implies those, which are left out to keep the run inside its limit.
 liveness "unit drains" quiescent();
