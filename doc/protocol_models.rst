@@ -23,14 +23,22 @@ Two ray slots step through free, ready, in flight, parked and done. A ready
 ray issues a pass group with one lookup, which hits, hits an error line,
 merges into a live MSHR, allocates an MSHR, waits for a way or joins
 the full-file mask. A fill pins its line for the rays it wakes, and one ray
-at a time owns the set for the next way given back. The
-pass group then returns, and its next state is taken from the lookup result
-and the ray's wake-up flag. Fills return good or with an error, in any order
-across MSHRs. An invalidate of any slot can arrive at any time, so it meets
-lines, live MSHRs and fills still in flight, and a new miss on the same slot
-can allocate a fresh MSHR beside the poisoned one. One abort per run marks the
+at a time owns the set for the next way given back. The pass group then
+returns, and its next state is taken from the lookup result and the ray's
+wake-up flag. Fills return good or with an error, in any order across
+MSHRs. An invalidate of any slot can arrive at any time, so it meets lines,
+live MSHRs and fills still in flight, and a new miss on the same slot can
+allocate a fresh MSHR beside the poisoned one. One abort per run marks the
 admitted rays aborted and wakes the parked ones. A done ray writes its result,
 its slot is freed and later reused by a new ray.
+
+Both picks of the design are registered, so each is a step of its own that
+lands some time after the event that opened it. An MSHR that frees, or whose
+reservation is released, stays free and unreserved until the full-file pick
+reserves it, and no ray without a reservation allocates meanwhile. A turn
+that ends leaves the owner vacant until the way-owner pick lands, and a way
+given back while the owner is vacant wakes nobody. An owner whose pass group
+finds the MSHR file full keeps its turn and waits in the full-file mask.
 
 1.2 Pipeline model
 ------------------
@@ -49,9 +57,12 @@ therefore meets lanes on the line that its way held before, and beat 1
 lanes on the line of the other way. The last beat sets the tag valid, frees
 the MSHR and drives that cycle's wake-up vector. The return computes the
 ray's next state from the pass group, the wake-up vector and the flag
-together. The bank stage can also hold a read of another set from rays
-outside the model in the sub-bank of the FIFO head, so fill beats meet bank
-traffic when no modelled pass is there.
+together. A pick register names a ray of the full-file mask as it was at the
+start of the previous cycle. A reservation is made from it when the named ray
+is still in the mask and an MSHR was free and unreserved at the start of the
+cycle, so an MSHR freed or released in one cycle is reserved one or two
+cycles later, and no ray without a reservation allocates while the mask
+holds a ray.
 
 2 Size and omissions
 ====================
@@ -59,7 +70,7 @@ traffic when no modelled pass is there.
 The sizes below are the smallest at which the collisions occur. Three slots
 over two ways force evictions while two MSHRs are live, and two lanes per pass
 are needed for a second primary miss in one cycle and for a full file with two
-rays.
+rays. With one way, two slots are enough to exhaust the set.
 
 .. list-table::
    :header-rows: 1
@@ -81,11 +92,18 @@ rays.
      - one abort
    * - chf_cache_protocol, one way
      - 2
-     - 3
+     - 2
      - 2
      - 1
      - 1
      - one abort
+   * - chf_cache_protocol, earlier turn rule
+     - 2
+     - 2
+     - 2
+     - 1
+     - 1
+     - one abort, exact pointers
    * - chf_cache_pipeline
      - 2
      - 3
@@ -96,7 +114,11 @@ rays.
 
 The one-way run of the message model is generated from the same file. It is
 the only size at which a primary miss finds every way of its set held by a
-live MSHR, which the full design reaches with 16 MSHRs over 8 ways.
+live MSHR, which the full design reaches with 16 MSHRs over 8 ways. The run
+with the earlier turn rule is generated from the one-way run. It sets
+``OWNER_KEEPS_TURN`` to false, so that an owner's turn ends when its pass
+group finds the file full, and ``EXACT_ROUND_ROBIN`` to true. It must fail
+the bounded wait of a way waiter (section 6.6) and nothing else.
 
 The message model leaves out the following:
 
@@ -108,12 +130,31 @@ The message model leaves out the following:
 - Indirection lines and MSHRs and the range invalidate, which use the same
   MSHR mechanism.
 - More than one set and more than one job.
-- The round-robin order of the full-file pick and of the way owner pick,
-  which are replaced by any pick. The models check that no ray waits for ever,
-  and the bound of the round-robin order is argued in rule 25.
-- The wait records of rule 24 and the kept pins of rule 26, which need more
-  than one lane and the banks. With one lookup per pass group a ray's
-  waiter bit stands for its record.
+- The round-robin pointers of the full-file pick and of the way owner pick.
+  With two ray slots a pick passes over the ray picked last while the other
+  ray waits, which is the pointer's order. The last pick is forgotten once
+  no other ray waited beside it, and every pick is then allowed, which
+  saves states and allows every order the pointer allows. The run with the
+  earlier turn rule keeps the last pick at all times, so its counterexample
+  holds for the design.
+- The cycle of each registered pick. A pick lands at any later step, so the
+  model allows longer delays than the one or two cycles of the design, which
+  the pipeline model checks for the full-file pick.
+- The wait records of rule 24 and the kept records of rule 26, with the
+  conflict wake-up on a filled record only (design review, C3). These need
+  a pass group of two passes on two caches and the banks. With one lookup
+  per pass group a ray's waiter bit stands for its record, and a record
+  never meets a new wait.
+- Races of two events in one cycle. The hold is let go in the cycle in which
+  the owner's turn ends (C2), and a pick in the cycle in which the picked
+  ray's group issues arms its turn (C6). Every step is atomic, so the model
+  checks both orders of each pair of events. The two rules are meant to make
+  the shared cycle behave like one of those orders, and that is not checked
+  by either model, because the pipeline model has no way owner.
+- The wake-up of the whole way mask by a way given back while no ray owns
+  and no pick is pending. In the model a pick is pending whenever a ray
+  waits for a way and nobody owns, so a way given back then wakes nobody,
+  which is the harder case for the liveness checks.
 
 The pipeline model leaves out the following:
 
@@ -123,11 +164,14 @@ The pipeline model leaves out the following:
   compare stage right behind its token.
 - The stages between issue and compare and between bank read and return. The
   loop is four cycles instead of about sixty.
-- More than one set, apart from the remote reads.
+- More than one set, and with it the reads of other sets at the bank stage
+  that made fill beats meet bank traffic when no modelled pass was there
+  (``REMOTE_READS``, section 4). Beats still yield to the lanes of the
+  model.
 - Set exhaustion, which two ways and two MSHRs cannot reach.
-- The pick of a released reservation's next owner, which with two rays can
-  only be the other ray.
-- Pinned lines, the way mask and the way owner (rules 4, 23, 25 and 26). The
+- The round-robin pointer of the full-file pick. The pick register can name
+  any ray of the mask.
+- Pinned lines, the way mask and the way owner (rules 4, 23, 25, 26 and 27). The
   pipeline model still frees an MSHR at its last beat. Its two ways and two
   MSHRs cannot exhaust a set, so only the message model checks the pins and
   the owner, and the release of a pin at the allocation stage is argued in
@@ -139,8 +183,8 @@ The pipeline model leaves out the following:
   earlier model that read resident bricks of other sets. With those lanes
   kept the run took 327 s (354,547 states), past the limit of section 4, and
   with a free row for lane 0 as well it passed 820,000 states in 300 s
-  without finishing. A lane of set 0 on the other way, and the read from
-  outside the model, still meet the beats of either row.
+  without finishing. A lane of set 0 on the other way still meets the beats
+  of either row.
 
 3 Properties
 ============
@@ -180,20 +224,30 @@ at least once.
      - Both
    * - Wake-up
      - A parked ray holds a wait record naming a live MSHR, or is in the way
-       mask or in the full-file mask. A full-file waiter exists only while no MSHR is
-       free and unreserved. A
-       reservation belongs to a ray slot that is in use and will use or
-       release it. Waiter, pin, way and full-file bits only name rays in
-       use. A pinned ray is never parked. A wake-up never names a free ray
-       slot.
+       mask or in the full-file mask. No MSHR is allocated without a
+       reservation while a ray is in the full-file mask. In the pipeline
+       model an MSHR is free and unreserved beside a full-file waiter at the
+       start of at most two cycles in a row. A reservation belongs to a ray
+       slot that is in use and will use or release it. Waiter, pin, way and
+       full-file bits only name rays in use. A pinned ray is never parked. A
+       wake-up never names a free ray slot.
      - Invariant, assertion
      - Both
+   * - Bounded wait
+     - From the lookup that finds no way for a ray until the lookup that
+       allocates, hits, merges or ends the ray, at most one turn of each
+       other ray slot begins. With two ray slots one turn of the other ray
+       is allowed. A lookup that finds the file full does not end the wait.
+     - Assertion
+     - Message model
    * - Deadlock
-     - Every parked ray can be woken, every ray in flight returns, every MSHR
-       frees and every reservation is released. The whole unit can drain to
-       no ray and no MSHR in use. No state is stuck.
+     - The whole unit can drain to no ray and no MSHR in use from every
+       state. Once drained there is no parked ray, no ray in flight, no
+       MSHR in use or reserved, no open MSHR beside a full-file waiter and
+       no way waiter without an owner, so each of these can be resolved
+       from every state. No state is stuck.
      - Liveness, deadlock
-     - Both (the pipeline model checks the drain only)
+     - Both
    * - Reachability
      - Each race named in sections 4.1 to 5 of the architecture happens at
        least once (for example a merge in the freeing cycle, a return meeting
@@ -211,14 +265,18 @@ once the unit has drained. Abort is armed once per run.
 
 ``make model`` at the top level calls ``make -C model``, which generates each
 verifier with rumur into build/model/, compiles it with ``gcc -O2 -mcx16`` and
-runs it. The targets ``protocol`` (both message model runs) and ``pipeline``
-run one model. A run fails on any error, deadlock, unmet liveness property or
-unhit cover, on a missing rumur, and when it passes the 300 s limit.
+runs it with two threads (``THREADS``). The targets ``protocol`` (the three
+message model runs) and ``pipeline`` run one model. A run fails on any error,
+deadlock, unmet liveness property or unhit cover, on a missing rumur, and
+when it passes the 300 s limit. The run with the earlier turn rule instead
+fails unless the verifier stops on the bounded-wait assertion.
 
-The results below were measured with ``make model RUMUR="rumur --threads 2"``
-on an 8-thread host with rumur 2025.02.02, while other jobs loaded the host
-to about three times its thread count, so the run times are long. They
-include the way owner of rule 25 and the rotated sub-banks of rule 10.
+The results below were measured with ``nice -n 5 make model`` on an 8-thread
+host with rumur 2025.02.02, while other jobs loaded the host to between
+three and four times its thread count, so the run times are long. They
+include the registered picks, the vacant owner and rule 27. The whole of
+``make model``, with generating and compiling the four verifiers, took
+548 s.
 
 .. list-table::
    :header-rows: 1
@@ -230,28 +288,41 @@ include the way owner of rule 25 and the rotated sub-banks of rule 10.
      - Run time
      - Result
    * - chf_cache_protocol
-     - 275,924
-     - 2,046,305
-     - 62 s
+     - 559,078
+     - 3,512,235
+     - 117 s
      - No error
    * - chf_cache_protocol, one way
-     - 145,508
-     - 1,028,598
-     - 31 s
+     - 545,884
+     - 2,888,968
+     - 116 s
      - No error
+   * - chf_cache_protocol, earlier turn rule
+     - 349,673
+     - 1,708,623
+     - 42 s
+     - Bounded wait fails (section 6.6)
    * - chf_cache_pipeline
-     - 246,486
-     - 1,087,150
-     - 175 s
+     - 130,464
+     - 444,387
+     - 158 s
      - No error
 
-About two thirds of the pipeline model's run time is spent in the liveness
-check. The whole of ``make model``, with generating and compiling the three
-verifiers, took 318 s. The two-way message model cannot exhaust a set, so
-the way owner stays idle there and its covers are met by the one-way run.
-The message model was also run once with three ray slots and two slots
-(1,405,826 states, 290 s, no error) before the pinned lines of rule 23 were
-added. That run is not part of ``make model`` and was not repeated.
+The run with the earlier turn rule stops at its counterexample, so its
+figures are those explored until then. Its two threads find the swap of
+section 6.6 in a different order from run to run, in 36 to 41 steps. Most of each other run is spent in
+the liveness check. The message model checks
+only the drain, which implies its other liveness properties (section 3),
+because with each of them checked as well the two-way run was cut off at
+300 s, with the pipeline model running beside it. For
+the same reason the pipeline model no longer places reads of other sets at
+the bank stage (``REMOTE_READS``). With them it reached 255,474 states and
+was cut off at 300 s in the liveness check. The two-way message model cannot
+exhaust a set, so the way owner stays idle there and its covers are met by
+the one-way run. The message model was also run once with three ray slots
+and two slots (1,405,826 states, 290 s, no error) before the pinned lines of
+rule 23 were added. That run is not part of ``make model`` and was not
+repeated.
 
 5 Rules decided by the models
 =============================
@@ -319,10 +390,14 @@ the counterexample of section 6 that forced it.
        poisoned in that cycle sets only the wake-up bit.
      - Section 5
    * - 9
-     - A freed MSHR is reserved for one full-file waiter, picked from the mask
-       after that cycle's joins, so a ray that joins in the freeing cycle can
-       be picked. The picked ray is woken.
-     - C5
+     - A free MSHR that is not reserved is reserved for one full-file
+       waiter by a registered pick. The pick is taken round-robin from the
+       mask at the start of the previous cycle and is used only while the
+       named ray is still in the mask, so the reservation comes one or two
+       cycles after the free and a ray that joins in the freeing cycle can be
+       picked. No ray without a reservation allocates while the mask holds a
+       ray. The picked ray is woken.
+     - C5, registered pick
    * - 10
      - Row r of the line in way w of set s is entry (s, r) of sub-bank
        (w + r + s) mod W, and each sub-bank serves two entries per cycle in
@@ -382,19 +457,22 @@ the counterexample of section 6 that forced it.
        still finds the file full joins the mask again.
      - C1
    * - 19
-     - A reservation is granted at an MSHR free, carried by the ray's next
-       issued pass group (never one already in flight at the grant), and
-       either used by that group's primary miss or released when that group
-       returns. With rule 18 a freed ray slot never holds a reservation.
+     - A ray that holds a reservation allocates only its reserved MSHR, in
+       whichever pass group its primary miss comes. The reservation is armed
+       by the first pass group that reaches the cache after the grant, and
+       an armed reservation that is not used is released when that group
+       returns. A group already in the cache at the grant can use the
+       reservation but does not release it, and if that group ends the ray,
+       the slot free drops the reservation (rule 21).
      - Section 4.2, decided
    * - 20
-     - A released reservation passes at once to another full-file waiter, if
-       there is one, and that ray is woken.
-     - C2
+     - A released reservation leaves its MSHR free and unreserved, and rule 9
+       reserves it again for the next full-file waiter.
+     - C2, registered pick
    * - 21
      - Freeing a ray slot clears its wait records, its bits in the way mask
-       and in the full-file mask and its flag, and ends its turn as way
-       owner.
+       and in the full-file mask and its flag, drops its reservation and
+       ends its turn as way owner.
      - Section 4.1
    * - 22
      - Abort makes every parked ray ready. An aborted ray's next pass ends it
@@ -427,15 +505,17 @@ the counterexample of section 6 that forced it.
        known. No other ray allocates in a known owner's set, so the owner
        takes the next way given back there. A turn ends when a pass group
        that the owner issued after it became owner returns without finding
-       its set held, or when the owner's slot is freed. The set is not
-       held in the cycle in which the turn ends, so a miss there in that
-       cycle can allocate. Nor is it held in the cycle in which the last
+       its set held or the MSHR file full (rule 27), or when the owner's
+       slot is freed. The set is not held in the cycle in which the turn
+       ends, so a miss there in that cycle can allocate. Nor is it held in the cycle in which the last
        pass of such a group blocks on a brick set, which then becomes the
        owner's set. The other rays of the way mask stay parked, so the
        next owner is picked round-robin over the ray slots from a mask
        that still holds every waiting ray, and is woken. A pick that names
-       a ray which has just left the mask is retried in the next cycle. A
-       ray picked in the cycle its pass group issues owns that group. Its
+       a ray which has just left the mask is retried in the next cycle, and
+       until then the owner is vacant and a way given back wakes no ray of
+       the mask. A ray picked in the cycle its pass group issues owns that
+       group. Its
        set is known once it finds the set held. No other slot owns twice
        before a waiting ray owns once, so a waiting ray gets a way after
        at most one turn of every other ray slot. As owner it takes the
@@ -451,6 +531,14 @@ the counterexample of section 6 that forced it.
        and is woken by its fill or poison, and a record met in this way by
        the first pass of a group stays through the last pass of the group.
      - Decided
+   * - 27
+     - An owner whose pass group finds the MSHR file full keeps its turn and
+       joins the full-file mask, and its set stays held. A reserved ray that
+       the hold blocks releases its reservation, which rule 9 passes on
+       round-robin until the owner holds one, and the owner then takes the
+       next way given back. Under the earlier rule that group ended the
+       turn, and two rays can swap between the masks (section 6.6).
+     - C4, decided
 
 6 Counterexamples
 =================
@@ -549,7 +637,59 @@ Fixed by rule 9. The test sets the fill latency so that a full-file miss
 reaches the allocation stage in the cycle of another fill's last beat, and
 checks that the joining ray is reserved the freed MSHR.
 
-6.6 Plan faults found again
+6.6 C4, owner's turn ended on a full file
+-----------------------------------------
+
+Message model with one way and the earlier turn rule, assertion "way waiter
+passed over by a second turn of a ray", 36 steps. The fault is in the
+present RTL, whose turn end in chf_bcache_waiters does not look at a join of
+the full-file mask, and is fixed by rule 27. W is the only way of the set.
+
+1. B misses s1 and allocates M1 on W. A misses s0, finds W held and becomes
+   the set's owner.
+2. s1 is invalidated, so M1 is poisoned with its read outstanding, W is
+   given back and both rays are woken. B misses s1 again and is blocked by
+   A's hold. A allocates M0 on W, and its turn ends with no pick landed.
+3. M0's fill returns with an error and s0 is invalidated, so M0 is filled
+   without pins and still holds W. A looks up s0 and finds the file full.
+4. M1's dropped fill returns and M1 is reserved for A. A's group finds W
+   held and joins the way mask.
+5. The pick names B as owner. B's group finds the file full, because M1 is
+   reserved for A, and B's turn ends when the group returns. A returns and
+   releases M1.
+6. M1 is reserved for B, and the pick names A as owner. A's group finds the
+   file full, because M1 is reserved for B, and A's turn ends.
+7. B's group finds W held and, with the way mask empty, B owns the set
+   again. This is B's second turn while A waits for a way since step 4.
+
+Steps 5 to 7 repeat for as long as W stays held. With rule 27, B keeps its
+turn at step 5, M1 is reserved for it once A releases it, and B takes W when
+it is given back. In the design a filled MSHR without pins frees at once, so
+the test holds the ways with fills held in memory instead of M0. It holds
+every way of brick set 0 in this way and every other MSHR with held fills of other sets, one of them
+poisoned by an invalidate. Two rays then miss on set 0 and reach the two
+masks as in steps 4 and 5, and the poisoned read is released. The test
+checks that neither ray owns the set twice while the other waits, and that
+both rays finish once the holders' fills are released.
+
+6.7 Model faults found with the registered pick
+-----------------------------------------------
+
+Two faults of the pipeline model itself showed when the registered pick was
+added, both as the invariant "reservation owner can use it". The RTL
+already behaves as rules 19 and 21 state, and needs no new test for them.
+
+1. A reservation granted in the cycle in which the ray's pass group issued
+   was left to the ray's next group. The group in flight then found the
+   file full and joined the mask again, and the next free gave the same ray
+   a second reservation (34 cycles). In chf_bcache_mshr a ray that holds a
+   reservation allocates it in any group, and only the arming waits for the
+   next group.
+2. A reservation granted in that cycle to a ray whose group then finished
+   stayed with the freed slot (43 cycles). In chf_bcache_mshr the slot free
+   drops the reservation.
+
+6.8 Plan faults found again
 ---------------------------
 
 The models were also run with fixes from the design review taken out again,
