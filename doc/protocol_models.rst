@@ -310,17 +310,19 @@ include the registered picks, the vacant owner and rule 27. The whole of
 
 The run with the earlier turn rule stops at its counterexample, so its
 figures are those explored until then. Its two threads find the swap of
-section 6.6 in a different order from run to run, in 36 to 41 steps. Most of each other run is spent in
-the liveness check. The message model checks
-only the drain, which implies its other liveness properties (section 3),
-because with each of them checked as well the two-way run was cut off at
-300 s, with the pipeline model running beside it. For
-the same reason the pipeline model no longer places reads of other sets at
-the bank stage (``REMOTE_READS``). With them it reached 255,474 states and
-was cut off at 300 s in the liveness check. The two-way message model cannot
-exhaust a set, so the way owner stays idle there and its covers are met by
-the one-way run. The message model was also run once with three ray slots
-and two slots (1,405,826 states, 290 s, no error) before the pinned lines of
+section 6.6 along different traces from run to run (36 and 41 steps in two
+runs).
+
+Most of each other run is spent in the liveness check. The message model
+checks only the drain, which implies its other liveness properties (section
+3), because with each of them checked as well the two-way run was cut off
+at 300 s, with the pipeline model running beside it. For the same reason the
+pipeline model no longer places reads of other sets at the bank stage
+(``REMOTE_READS``). With them it reached 255,474 states and was cut off at
+300 s in the liveness check. The two-way message model cannot exhaust a set,
+so the way owner stays idle there and its covers are met by the one-way run.
+The message model was also run once with three ray slots and two slots
+(1,405,826 states, 290 s, no error) before the pinned lines of
 rule 23 were added. That run is not part of ``make model`` and was not
 repeated.
 
