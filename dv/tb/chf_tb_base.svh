@@ -160,9 +160,23 @@ function automatic void tb_metric(string name, real value);
 endfunction
 
 function automatic void tb_target(string name, real value, real target, bit at_least);
+  bit    met;
   string verdict;
-  verdict = (at_least ? (value >= target) : (value <= target)) ? "MET" : "MISSED";
+  string bound;
+  met     = at_least ? (value >= target) : (value <= target);
+  verdict = met ? "MET" : "MISSED";
+  bound   = at_least ? "at least" : "at most";
   $display("TARGET %s %0.4f %0.4f %s", name, value, target, verdict);
+  if (!met)
+    tb_error($sformatf("target %s missed: %0.4f against %s %0.4f", name, value, bound, target));
+endfunction
+
+// A figure taken outside the conditions of its target keeps only its METRIC
+// line, so that every TARGET line is one that can fail the test
+function automatic void tb_target_under(string outside, string name, real value, real target,
+                                        bit at_least);
+  if (outside == "") tb_target(name, value, target, at_least);
+  else tb_info($sformatf("%s %0.4f not checked against %0.4f: %s", name, value, target, outside));
 endfunction
 
 // ============================================================================
