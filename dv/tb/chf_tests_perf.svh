@@ -194,6 +194,24 @@ class chf_probe_log;
   endfunction
 endclass
 
+// ============================================================================
+// Target conditions
+// ============================================================================
+
+localparam int TARGET_RAY_SLOTS = 256;
+localparam longint TARGET_COMMIT_WINDOW = 4000;
+
+// The step rate and hit rate are stated for 256 rays in flight
+function automatic string slots_outside(bit [31:0] config_word);
+  if (int'(config_word[8:0]) == TARGET_RAY_SLOTS) return "";
+  return $sformatf("%0d ray slots, not %0d", config_word[8:0], TARGET_RAY_SLOTS);
+endfunction
+
+function automatic string window_outside(longint half);
+  if (2 * half == TARGET_COMMIT_WINDOW) return "";
+  return $sformatf("%0d cycles around the commit, not %0d", 2 * half, TARGET_COMMIT_WINDOW);
+endfunction
+
 class chf_perf_test extends chf_test;
   int rays;
   int job_size;
@@ -328,9 +346,9 @@ class chf_perf_test extends chf_test;
     tb_metric("served_rate", (lookups > 0.0) ? real'(last[7] - first[7]) / lookups : 0.0);
     tb_metric("steps_per_ray", (last[10] > first[10]) ? steps / real'(last[10] - first[10]) : 0.0);
     tb_metric("rays_in_flight", real'(first[12] - first[10] + last[12] - last[10]) / 2.0);
-    tb_target("steps_per_cycle", steps / cycles, 0.8, 1);
-    tb_target("hit_rate", (lookups > 0.0) ? 1.0 - real'(last[8] - first[8]) / lookups : 0.0, 0.99,
-              1);
+    tb_target_under(slots_outside(env.config_word), "steps_per_cycle", steps / cycles, 0.8, 1);
+    tb_target_under(slots_outside(env.config_word), "hit_rate",
+                    (lookups > 0.0) ? 1.0 - real'(last[8] - first[8]) / lookups : 0.0, 0.99, 1);
   endtask
 
   // ==========================================================================
@@ -441,7 +459,8 @@ class chf_perf_test extends chf_test;
       tb_metric("steady_steps_per_cycle", steady);
       tb_metric("commit_steps_per_cycle", around);
       tb_metric("commit_throughput_ratio", (steady > 0.0) ? around / steady : 0.0);
-      tb_target("commit_throughput_ratio", (steady > 0.0) ? around / steady : 0.0, 0.9, 1);
+      tb_target_under(window_outside(half), "commit_throughput_ratio",
+                      (steady > 0.0) ? around / steady : 0.0, 0.9, 1);
     end
   endtask
 
@@ -458,11 +477,15 @@ endclass
 class chf_overlap_test extends chf_scene_test;
   localparam longint ADMIT_LIMIT = 100000;
   bit short_run;
+  int job_rays;
+  chf_job run_jobs[$];
 
   function new(string name);
     super.new(name);
     budget    = 4000000;
     short_run = $test$plusargs("short");
+    job_rays  = 0;
+    void'($value$plusargs("job_rays=%d", job_rays));
   endfunction
 
   task wait_probe_admits(longint target);
@@ -483,7 +506,7 @@ class chf_overlap_test extends chf_scene_test;
   function int rays_posted(int first, int last);
     int total;
     total = 0;
-    for (int j = first; j <= last && j < file_jobs.size(); j++) total += int'(file_jobs[j].count);
+    for (int j = first; j <= last && j < run_jobs.size(); j++) total += int'(run_jobs[j].count);
     return total;
   endfunction
 
@@ -520,6 +543,8 @@ class chf_overlap_test extends chf_scene_test;
     tb_metric("probe_pending_replayed_per_step", real'(chf_probe_log::pending_replayed) / steps);
     lookups = real'(chf_probe_log::lookups);
     tb_metric("probe_served_rate", (lookups > 0.0) ? real'(chf_probe_log::hits) / lookups : 0.0);
+    tb_metric("probe_hit_rate",
+              (lookups > 0.0) ? 1.0 - real'(chf_probe_log::lane_miss) / lookups : 0.0);
     tb_metric("probe_slots_occupied_mean",
               real'(chf_probe_log::occupied_sum) / real'(chf_probe_log::window_cycles));
     tb_metric("probe_slots_occupied_min", real'(chf_probe_log::occupied_min));
@@ -548,11 +573,11 @@ class chf_overlap_test extends chf_scene_test;
     real           lookups;
     int            total;
 
-    foreach (file_jobs[j]) env.post(file_jobs[j]);
+    foreach (run_jobs[j]) env.post(run_jobs[j]);
     posted = file_jobs.size();
     env.advance_tail();
     env.enable(1);
-    total    = rays_posted(0, file_jobs.size() - 1);
+    total    = rays_posted(0, run_jobs.size() - 1);
     open_at  = (total / 4 > 300) ? total / 4 : 300;
     close_at = total - (short_run ? 100 : 300);
     if (close_at <= open_at + 256) begin
@@ -576,7 +601,7 @@ class chf_overlap_test extends chf_scene_test;
     probe_rate = real'(probe_steps[1] - probe_steps[0]) / real'(probe_cycles[1] - probe_cycles[0]);
     tb_metric("probe_steps_per_cycle", probe_rate);
     window_report(real'(chf_probe_log::window_steps));
-    tb_target("probe_steps_per_cycle", probe_rate, 0.8, 1);
+    tb_target_under(slots_outside(env.config_word), "probe_steps_per_cycle", probe_rate, 0.8, 1);
     if (!env.stats) begin
       tb_info("statistics counters are absent in this build; the probe rate stands alone");
       return;
@@ -608,11 +633,11 @@ class chf_overlap_test extends chf_scene_test;
               1.0 - real'(last[chf_pkg::STAT_MISSES] - first[chf_pkg::STAT_MISSES]) / lookups : 0.0);
     tb_metric("rate_difference",
               (counter_rate > 0.0) ? (probe_rate - counter_rate) / counter_rate : 1.0);
-    tb_target("steps_per_cycle", counter_rate, 0.8, 1);
-    tb_target("hit_rate",
-              (lookups > 0.0) ?
-              1.0 - real'(last[chf_pkg::STAT_MISSES] - first[chf_pkg::STAT_MISSES]) / lookups : 0.0,
-              0.99, 1);
+    tb_target_under(slots_outside(env.config_word), "steps_per_cycle", counter_rate, 0.8, 1);
+    tb_target_under(slots_outside(env.config_word), "hit_rate",
+                    (lookups > 0.0) ?
+        1.0 - real'(last[chf_pkg::STAT_MISSES] - first[chf_pkg::STAT_MISSES]) / lookups : 0.0,
+                    0.99, 1);
 
     // The two rates differ only by the few cycles between a counter's read and
     // the probe snapshot, so 0.5% is far above what the window can produce
@@ -681,18 +706,18 @@ class chf_overlap_test extends chf_scene_test;
     real           steady;
     real           around;
 
-    old_jobs = (file_jobs.size() < 3) ? file_jobs.size() : 3;
-    for (int j = 0; j < old_jobs; j++) env.post(file_jobs[j]);
+    old_jobs = (run_jobs.size() < 3) ? run_jobs.size() : 3;
+    for (int j = 0; j < old_jobs; j++) env.post(run_jobs[j]);
     waiting             = new();
     waiting.number      = file_jobs.size();
     waiting.ray_base    = 32'h0180_0000;
     waiting.list_base   = 32'h0280_0000;
     waiting.result_base = 32'h0380_0000;
-    waiting.count       = file_jobs[0].count;
+    waiting.count       = run_jobs[0].count;
     waiting.seq         = env.epochs.current_seq() + 8'd1;
     for (int i = 0; i < int'(waiting.count); i++) begin
-      env.mem.write_beat(waiting.ray_address(i), env.mem.read_beat(file_jobs[0].ray_address(i)));
-      env.mem.write_beat(waiting.list_address(i), env.mem.read_beat(file_jobs[0].list_address(i)));
+      env.mem.write_beat(waiting.ray_address(i), env.mem.read_beat(run_jobs[0].ray_address(i)));
+      env.mem.write_beat(waiting.list_address(i), env.mem.read_beat(run_jobs[0].list_address(i)));
     end
     env.axi.log_reads = 1;
     env.post(waiting);
@@ -701,7 +726,7 @@ class chf_overlap_test extends chf_scene_test;
     env.enable(1);
 
     half      = short_run ? 500 : 2000;
-    commit_at = longint'(file_jobs[0].count) + longint'(file_jobs[1].count) / 2;
+    commit_at = longint'(run_jobs[0].count) + longint'(run_jobs[1].count) / 2;
     sampling  = 1;
     fork
       while (sampling) begin
@@ -823,16 +848,41 @@ class chf_overlap_test extends chf_scene_test;
       tb_metric("probe_steps_per_cycle_after_commit", probe_rate);
     end
     tb_metric("commit_throughput_ratio", (steady > 0.0) ? around / steady : 0.0);
-    tb_target("commit_throughput_ratio", (steady > 0.0) ? around / steady : 0.0, 0.9, 1);
+    tb_target_under(window_outside(half), "commit_throughput_ratio",
+                    (steady > 0.0) ? around / steady : 0.0, 0.9, 1);
   endtask
 
+  // With +job_rays a copy of each job holding only its first rays is run, so
+  // that the scoreboard never waits for the rest. The results are filed
+  // under the case's jobs to meet their expect lines.
   virtual task run_line();
     if (model_only) begin
       super.run_line();
       return;
     end
+
+    foreach (file_jobs[j]) begin
+      chf_job job;
+      job = file_jobs[j];
+      if (job_rays > 0 && int'(job.count) > job_rays) begin
+        job             = new();
+        job.number      = file_jobs[j].number;
+        job.ray_base    = file_jobs[j].ray_base;
+        job.list_base   = file_jobs[j].list_base;
+        job.result_base = file_jobs[j].result_base;
+        job.count       = 32'(job_rays);
+        job.seq         = file_jobs[j].seq;
+      end
+      run_jobs.push_back(job);
+    end
+    if (job_rays > 0) tb_info($sformatf("first %0d rays of each job", job_rays));
+
     if (name == "overlap_perf") step_rate();
     else commit_latency();
+
+    foreach (run_jobs[j])
+      if (run_jobs[j] != file_jobs[j])
+        foreach (run_jobs[j].results[i]) file_jobs[j].results[i] = run_jobs[j].results[i];
   endtask
 endclass
 
