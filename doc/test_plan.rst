@@ -174,6 +174,7 @@ Plusarg                   Effect
 ``+trace``                Prints every model step
 ``+bp``                   Random test with write holds on top of random back-pressure
 ``+rays=<n>``             Ray count of ``perf`` and ``commit_perf``
+``+job_rays=<n>``         First n rays of each job of the overlap tests
 ``+short``                Short windows for the performance tests in the regression
 ``+scene=<path>``         Scene case for test ``scene``
 ``+dump=<path>``          Unit results of test ``scene``
@@ -491,9 +492,14 @@ may already be free (those met by an invalidate are left out).
 
 The performance tests read the statistics counters over a window and print
 ``METRIC <name> <value>`` lines and ``TARGET <name> <value> <target>
-MET|MISSED`` lines. A missed target is reported and does not fail the test.
-In the stripped build the counters are absent, so both tests check
-correctness only.
+MET|MISSED`` lines. A MISSED line counts as an error, so the test fails. A
+figure taken outside the conditions of its target gets a METRIC line and an
+INFO line with the reason, and no TARGET line. The step rate and the hit rate
+are checked only in a build with 256 ray slots, and the throughput ratio only
+over 4,000 cycles around the commit. The commit latency is checked wherever
+it is measured. In the stripped build the counters are absent, so ``perf`` and
+``commit_perf`` check correctness only, and the overlap tests check their
+targets from the probe.
 
 The scene has 16 instances of three small assets (24 bricks) on a lattice,
 and a 256-ray job warms the cache before the counters are cleared. Every
@@ -528,9 +534,11 @@ The counters are read one after another over the AXI4-Lite port, so a
 ratio of two counters can be off by a few events, and a hit rate can read
 slightly above 1.
 
-The regression runs both tests with ``+short`` at 600 and 800 rays, with
-windows of 1,000 cycles around the commit, and ``make perf`` runs them at
-4,096 rays.
+The regression runs ``perf`` and ``commit_perf`` with ``+short`` at 600 and
+800 rays, and ``make perf`` runs them at 4,096 rays. The short window of
+``commit_perf`` spans 1,000 cycles around the commit, so its throughput ratio
+is printed as a METRIC line. The regression checks that target on
+``overlap_commit`` (section 5.1).
 
 5.1 Overlapping instances
 -------------------------
@@ -569,6 +577,19 @@ from the token request, which marks the slot being taken, to that admission.
 The step rate over the 4,000 cycles around the commit is compared with the
 4,000 cycles before them, from probe samples every 50 cycles.
 
+``make perf`` runs both tests on the whole case. The regression runs them on
+the first rays of each job (``+job_rays``), which keeps the conditions of
+each target and shortens the run. The following table gives the short forms.
+
+=============== ======================== ========================================= ==========================
+Test            Plusargs                 Window                                    Targets
+=============== ======================== ========================================= ==========================
+overlap_perf    ``+short +job_rays=256`` From 300 to 924 of the 1,024 admissions   probe_steps_per_cycle,
+                                                                                   steps_per_cycle, hit_rate
+overlap_commit  ``+job_rays=512``        COMMIT after 768 of the 1,536 old rays,   commit_latency,
+                                         the same 4,000-cycle windows              commit_throughput_ratio
+=============== ======================== ========================================= ==========================
+
 The sample hit rate of section 3.5 is 1 - MISSES over LOOKUPS. A lookup that
 replays for a conflict counts in LOOKUPS and not in HITS, so the tests print
 HITS over LOOKUPS beside it as the served rate.
@@ -587,9 +608,9 @@ The lattice scene of ``perf`` and ``commit_perf`` has 24 bricks and fits the
 200-cycle memory latency with every lookup a hit. The 81 bricks of
 ``perf.scene`` and ``overlap.scene`` do not fit, so the runs on those cases
 miss on a fifth to a quarter of their lookups and fall outside the condition of
-the step-rate target. The TARGET lines compare with the figures of the
-requirements, which are stated for 256 rays in flight, so a MISSED line of
-the layout build reports the rate and is not a failure of the test.
+the step-rate target. That target is stated for 256 rays in flight, so the
+layout build prints its step rate and hit rate as METRIC lines. Its commit
+latency and throughput ratio are checked against their targets.
 
 6 Scene cases
 =============
