@@ -671,6 +671,27 @@ otherwise (a grazing step with t - y <= 0) A is unchanged. DP becomes D.
 For LIT and STEP_LIMIT the visibility is floor((A * 255 + 2^15) / 2^16),
 0 to 255.
 
+7.6 Precision
+-------------
+
+The rules above are exact, and the results differ from those of real
+arithmetic mainly through the trilinear weight of section 6.4. W keeps 8 of
+the 16 fraction bits of S, so each weight is below the exact cell fraction by
+less than 1/256. The sample V is then within (Dx + Dy + Dz) / 256 sample units
+of its value at exact weights, where Da is the largest difference between two
+samples of the cell along axis a. For a field of unit gradient this is below
+sqrt(3) / 256 of a cell in world units.
+
+The aperture is proportional to H / (T - Y), so the relative error of d enters
+the visibility directly where d is a small fraction of a cell. A ray that
+passes a surface at 0.2 to 0.5 cells can therefore end 3 to 4 LSB of
+visibility away from a model with exact weights. In the baked case
+``shapes_small.scene`` (cell 0.05) three of 96 rays do so. At their parting
+step d is 0.013 to 0.023, and the weights move it by 1.0 to 1.4%
+(0.00015 to 0.00022, against the bound of 0.00034). With the weights
+truncated as in section 6.4, a float64 model agrees with the unit within
+1 LSB on every ray of that case.
+
 8 Errors
 ========
 
