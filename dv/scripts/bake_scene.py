@@ -177,9 +177,12 @@ class Asset:
                     if distance[window].min() < reach:
                         self.bricks[(i, j, k)] = pack_brick(quantized[window])
 
-        # Inside samples, for the check that every box holds the baked shape
-        inside = np.nonzero(quantized < 0)
-        self.inside = grid[inside] if len(inside[0]) else np.zeros((0, 3))
+        # Cells with a negative corner, the only places where the interpolated
+        # field can be below zero, as the lattice box around each negative sample
+        lattice = np.argwhere(quantized < 0)
+        top = np.array(quantized.shape) - 1
+        self.cells_low = (np.maximum(lattice - 1, 0) / CELLS - self.centre) * brick
+        self.cells_high = (np.minimum(lattice + 1, top) / CELLS - self.centre) * brick
 
     def entries(self):
         return int(self.size.prod())
@@ -224,7 +227,7 @@ def to_fix(value, fraction):
 class Placement:
     """An asset placed in the world by rotation, uniform scale and position."""
 
-    def __init__(self, asset, position, rotate=None, scale=1.0):
+    def __init__(self, asset, position, rotate=None, scale=1.0, margin=None):
         self.asset = asset
         self.position = np.asarray(position, dtype=float)
         self.rotate = np.eye(3) if rotate is None else np.asarray(rotate)
@@ -236,6 +239,8 @@ class Placement:
             raise SystemExit(f"{asset.shape.name}: scale {scale} gives a fractional distance scale")
         self.dist_scale = int(round(dist_scale))
         self.margin = 127 * self.dist_scale * 16
+        if margin is not None:
+            self.margin = min(self.margin, to_fix(margin, 16))
         self.margin_world = self.margin / 65536.0
 
         # Grid extent that the world box and margin need
@@ -263,16 +268,11 @@ class Placement:
         self.inverse = np.linalg.inv(self.matrix_q)
         self.ind_offset = ind_offset
 
-        # Box of the represented surface, padded by the interpolation error
-        world = self.to_world(asset.outline)
-        pad = (asset.cell + 2 * asset.dist_scale / 4096.0) * self.scale
-        self.box_min = [math.floor((v - pad) * 65536) for v in world.min(axis=0)]
-        self.box_max = [math.ceil((v + pad) * 65536) for v in world.max(axis=0)]
-
-        inside = self.to_world(asset.inside)
-        if ((inside < np.array(self.box_min) / 65536.0).any()
-                or (inside > np.array(self.box_max) / 65536.0).any()):
-            raise SystemExit(f"{asset.shape.name}: baked shape leaves its box")
+        # Box of the baked geometry, one raw step wider for the floor of G
+        low, high = self.geometry_extent()
+        self.box_min = [math.floor(v * 65536) - 1 for v in low]
+        self.box_max = [math.ceil(v * 65536) + 1 for v in high]
+        self.check_box()
 
         # Every position in the box must lie inside the grid, and with a full grid
         # every selectable one. A tight asset covers its box alone, so that
@@ -285,6 +285,37 @@ class Placement:
         g = corners @ self.matrix_q.T + self.translate_q
         if (g < 0).any() or (g >= asset.size).any():
             raise SystemExit(f"{asset.shape.name}: box and margin leave the grid")
+
+    def geometry_extent(self):
+        """World extent of every cell with a negative sample, under the quantized map.
+
+        The cells map to parallelepipeds, so the extent on a world axis is the
+        image of each cell's centre plus the absolute row of the inverse times
+        its half size. G is floored, so each half size is one raw step wider.
+        """
+        asset = self.asset
+        if len(asset.cells_low) == 0:
+            return self.position.copy(), self.position.copy()
+        brick = CELLS * asset.cell
+        low = asset.cells_low / brick + asset.centre
+        high = asset.cells_high / brick + asset.centre
+        middle = 0.5 * (low + high) - self.translate_q
+        half = 0.5 * (high - low) + 1.0 / 65536
+        centre = middle @ self.inverse.T
+        spread = half @ np.abs(self.inverse).T
+        return (centre - spread).min(axis=0), (centre + spread).max(axis=0)
+
+    def check_box(self):
+        """Every corner of every cell with a negative sample lies in the record's box."""
+        asset = self.asset
+        box_min = np.array(self.box_min) / 65536.0
+        box_max = np.array(self.box_max) / 65536.0
+        for choice in np.ndindex(2, 2, 2):
+            pick = np.array(choice, dtype=bool)
+            corners = self.to_world(np.where(pick, asset.cells_high, asset.cells_low))
+            if ((corners < box_min) | (corners > box_max)).any():
+                raise SystemExit(f"{asset.shape.name}: box {box_min} to {box_max} cuts the baked "
+                                 f"geometry")
 
     def to_world(self, local):
         g = np.asarray(local) / (CELLS * self.asset.cell) + self.asset.centre
@@ -517,14 +548,15 @@ class SceneBuilder:
         self.blend_radius = 0.0
         self.slot_base = 0
         self.report_selection = False
+        self.two_floors = False
 
     def asset(self, shape, cell, dist_scale, tight=False):
         asset = Asset(shape, cell, dist_scale, self.rng, tight)
         self.assets.append(asset)
         return asset
 
-    def place(self, asset, position, rotate=None, scale=1.0):
-        self.placements.append(Placement(asset, position, rotate, scale))
+    def place(self, asset, position, rotate=None, scale=1.0, margin=None):
+        self.placements.append(Placement(asset, position, rotate, scale, margin))
         return self.placements[-1]
 
     def build(self):
@@ -605,18 +637,32 @@ class SceneBuilder:
     def write(self, path, smooth_build):
         body = self.body()
         model_scene = sdf_model.Scene.parse(body, path)
+        problems = box_problems(model_scene)
+        if problems:
+            raise SystemExit("box cuts the baked geometry: " + "; ".join(problems))
         lines = []
         statuses = Counter()
         events = Counter()
         selected = []
-        for job in model_scene.posted_jobs():
-            for i, result in enumerate(sdf_model.run_job(job, smooth_build, selected)):
-                lines.append(f"expect {job.number:x} {i:x} {result.value():016x}")
-                statuses[sdf_model.status_name(result.status)] += 1
-                events.update(result.events)
+        # The models still take one box floor, so a case that expects the
+        # two-floor rule swaps it in while its expect lines are computed
+        model_rule = sdf_model.step_distance
+        if self.two_floors:
+            sdf_model.step_distance = two_floor_distance
+        try:
+            for job in model_scene.posted_jobs():
+                for i, result in enumerate(sdf_model.run_job(job, smooth_build, selected)):
+                    lines.append(f"expect {job.number:x} {i:x} {result.value():016x}")
+                    statuses[sdf_model.status_name(result.status)] += 1
+                    events.update(result.events)
+        finally:
+            sdf_model.step_distance = model_rule
 
         kinds = Counter(ray.kind for ray in self.rays)
-        header = [f"# Generated by dv/scripts/bake_scene.py {self.arguments}",
+        root = Path(__file__).resolve().parents[2]
+        target = Path(path).resolve()
+        shown = target.relative_to(root) if target.is_relative_to(root) else Path(path)
+        header = [f"# Generated by python3 dv/scripts/bake_scene.py {self.arguments} --out {shown}",
                   f"# {len(self.placements)} instances of {len(self.assets)} assets, "
                   f"{len(self.slots)} bricks, {len(self.rays)} rays in {len(self.job_sizes)} jobs",
                   "# rays: " + ", ".join(f"{n} {kind}" for kind, n in sorted(kinds.items())),
@@ -626,10 +672,88 @@ class SceneBuilder:
             spread = Counter(min(n, 5) for n in selected)
             header.append("# selected candidates per step: " + ", ".join(
                 f"{n}{'+' if n == 5 else ''} {spread[n] / len(selected):.3f}" for n in range(6)))
-        text = "\n".join(header + body + ["# expected results from the integer model"] + lines)
+        source = "# expected results from the integer model"
+        if self.two_floors:
+            source += ", both box floors F1 and F2 entering the blend"
+        text = "\n".join(header + body + [source] + lines)
         Path(path).parent.mkdir(parents=True, exist_ok=True)
         Path(path).write_text(text + "\n")
         return statuses, events
+
+
+def two_floor_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events,
+                       selected=None):
+    """Step distance with the two smallest box bounds of the unselected candidates."""
+    values = []
+    floors = []
+    for n in candidates:
+        instance = epoch.instances[n]
+        bound = sdf_model.box_bound(instance, p)
+        if bound <= instance.margin:
+            values.append(sdf_model.candidate_value(epoch, memory, atlas_base, instance, p,
+                                                    events))
+        else:
+            floors.append(bound)
+    if selected is not None:
+        selected.append(len(values))
+
+    # F1 <= F2, FIX_MAX for each one missing
+    floors = sorted(floors)[:2]
+    values += floors + [sdf_model.FIX_MAX] * (2 - len(floors))
+    if smooth_build and epoch.blend_radius != 0:
+        distance = sdf_model.blend(values, epoch.blend_radius, epoch.blend_factor)
+        if distance != min(values):
+            events.add("blended")
+        return distance
+    return min(values)
+
+
+def box_problems(model_scene):
+    """Instances of every epoch whose box misses a cell of their own baked field.
+
+    Only the scene's memory image and records are read. Every cell of a present
+    brick with a negative corner sample must have its eight corners, mapped to
+    world by the inverse of the record's map, inside the box.
+    """
+    problems = []
+    offsets = np.array([[x, y, z] for x in range(2) for y in range(2) for z in range(2)])
+    for epoch in model_scene.epochs.values():
+        atlas_base = model_scene.registers.get(sdf_model.REG_ATLAS_BASE, 0) & ~0x1FF
+        for n, record in enumerate(epoch.instances):
+            matrix = np.array(record.matrix, dtype=float) / 1024.0
+            shift = np.array(record.translate, dtype=float) / 65536.0
+            box_min = np.array(record.box_min) / 65536.0
+            box_max = np.array(record.box_max) / 65536.0
+            inverse = np.linalg.inv(matrix)
+            lx, ly, lz = record.grid_log2
+            corners = []
+            for index in range(1 << (lx + ly + lz)):
+                brick = (index & ((1 << lx) - 1), (index >> lx) & ((1 << ly) - 1),
+                         index >> (lx + ly))
+                entry = model_scene.memory.half(
+                    (epoch.ind_base + 2 * sdf_model.ind_index(record, brick)) & 0xFFFF_FFFF)
+                if not entry & PRESENT:
+                    continue
+                data = model_scene.memory.read(atlas_base + 512 * (entry & 0x7FFF), 512)
+                samples = np.array([[[sdf_model.signed(data[sdf_model.BRICK_OFFSET[x][y][z]], 8)
+                                      for z in range(SAMPLES)] for y in range(SAMPLES)]
+                                    for x in range(SAMPLES)])
+                negative = np.zeros((CELLS,) * 3, dtype=bool)
+                for dx, dy, dz in offsets:
+                    negative |= samples[dx:dx + CELLS, dy:dy + CELLS, dz:dz + CELLS] < 0
+                cells = np.argwhere(negative)
+                if len(cells):
+                    corners.append(((cells[:, None, :] + offsets[None]) / CELLS
+                                    + np.array(brick)).reshape(-1, 3))
+            if not corners:
+                continue
+            world = (np.concatenate(corners) - shift) @ inverse.T
+            low, high = world.min(axis=0), world.max(axis=0)
+            if (box_min > low).any() or (box_max < high).any():
+                problems.append(f"epoch {epoch.seq} instance {n}: box {np.round(box_min, 4)} to "
+                                f"{np.round(box_max, 4)}, geometry {np.round(low, 4)} to "
+                                f"{np.round(high, 4)}")
+    return problems
 
 
 def beat_line(address, data):
@@ -838,6 +962,44 @@ def overlap_scene(scene, ray_count):
     scene.job_sizes = [ray_count // 4] * 3 + [ray_count - 3 * (ray_count // 4)]
 
 
+def skim_rays(rng, count, height, reach, spread):
+    """Rays along z just above a pair of tops, crossing the gap between them."""
+    rays = []
+    for _ in range(count):
+        start = np.array([rng.uniform(-spread, spread), height + rng.uniform(*reach), -1.0])
+        end = np.array([rng.uniform(-spread, spread), height + rng.uniform(*reach), 1.0])
+        direction, length = toward(start, end)
+        rays.append(Ray(start, direction, 0.0, length, "skim"))
+    return rays
+
+
+def fillet_scene(scene, ray_count):
+    rng = scene.rng
+    slab = scene.asset(Box([0.3, 0.15, 0.3], 0.02), 0.04, 8)
+    scene.k = 8.0
+    scene.epsilon = 0.002
+    scene.step_limit = 64
+    scene.step_scale = 1.0
+    scene.two_floors = True
+
+    # Two slabs 0.04 apart under a blend radius of 0.4, whose fillet rises
+    # about R / 4 above their tops. A margin of 0.04 leaves both unselected
+    # from 0.05 above the tops, inside the fillet.
+    scene.place(slab, [-0.32, 0.3, 0.0], margin=0.04)
+    scene.place(slab, [0.32, 0.3, 0.0], margin=0.04)
+    scene.build()
+
+    light = np.array([0.2, 2.5, 1.8])
+    rays = []
+    rays += skim_rays(rng, ray_count // 2, 0.45, (0.0, 0.16), 0.2)
+    rays += surface_rays(rng, ray_count // 8, scene.placements, light, 0.03)
+    rays += ground_rays(rng, ray_count - len(rays), [(-0.8, 0.8), (-1.0, 0.2)], light)
+    rng.shuffle(rays)
+    assign_lists(rays, scene.placements, rng, sizes=[2])
+    scene.rays = rays
+    scene.job_sizes = [len(rays)]
+
+
 RECIPES = {
     "shapes_small": (shapes_scene, 96, 0.0),
     "shapes_blend": (shapes_scene, 96, 0.08),
@@ -846,6 +1008,7 @@ RECIPES = {
     "overlap": (overlap_scene, 4096, 0.0),
     "mixed": (mixed_scene, 2048, 0.0),
     "mixed_blend": (mixed_scene, 2048, 0.06),
+    "fillet": (fillet_scene, 256, 0.4),
 }
 
 
@@ -856,11 +1019,26 @@ RECIPES = {
 
 def main():
     parser = argparse.ArgumentParser(description="Bake a scene case from analytic shapes")
-    parser.add_argument("--scene", required=True, choices=sorted(RECIPES))
+    parser.add_argument("--scene", choices=sorted(RECIPES))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--rays", type=int, help="ray count instead of the recipe's")
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
+    parser.add_argument("--check", nargs="+", metavar="FILE",
+                        help="check the boxes of existing scene files instead")
     args = parser.parse_args()
+
+    if args.check:
+        failed = 0
+        for path in args.check:
+            problems = box_problems(sdf_model.Scene.load(path))
+            print(f"{path}: " + ("every box holds its baked geometry" if not problems
+                                 else f"{len(problems)} boxes cut their geometry"))
+            for problem in problems:
+                print(f"  {problem}")
+            failed += bool(problems)
+        return 1 if failed else 0
+    if not args.scene or not args.out:
+        parser.error("--scene and --out are needed to bake")
 
     recipe, ray_count, blend_radius = RECIPES[args.scene]
     text = f"--scene {args.scene} --seed {args.seed}"
