@@ -116,6 +116,7 @@ class chf_asset;
   chf_shape        shapes     [$];
   bit       [15:0] ind_offset;
   int              slots      [$];
+  int              interior   [$];
 
   function int entries();
     return 1 << (log2[0] + log2[1] + log2[2]);
@@ -145,14 +146,16 @@ endclass
 // World placement of an asset as one instance record
 class chf_placement;
   chf_asset        asset;
-  real             center            [ 3];
+  real             center          [ 3];
   real             scale;
   real             angle;
   real             margin_world;
   real             clearance_world;
-  bit              exceeds_clearance;
-  real             half_world        [ 3];
-  bit       [31:0] words             [16];
+  string           illegal;
+  real             half_world      [ 3];
+  real             box_low         [ 3];
+  real             box_high        [ 3];
+  bit       [31:0] words           [16];
 endclass
 
 class chf_scene_builder;
@@ -211,9 +214,19 @@ class chf_scene_builder;
     return (ind_base & ~32'h1) + 32'(2 * index);
   endfunction
 
-  // Samples lie on brick corners k / 7, so neighbours share their faces
-  function void write_brick(chf_asset asset, int slot, int ix, int iy, int iz, real offset = 0.0);
+  // Lattice index of a sample, 10 bits per axis
+  static function int pack_sample(int x, int y, int z);
+    return x | (y << 10) | (z << 20);
+  endfunction
+
+  // Samples lie on brick corners k / 7, so neighbours share their faces.
+  // A negative offset would grow the geometry past the boxes already placed
+  // around it, so it is refused.
+  function void write_brick(chf_asset asset, int slot, int ix, int iy, int iz, real offset = 0.0,
+                            bit record = 0);
     bit [31:0] base;
+    if (offset < 0.0)
+      $error("%s: brick offset %.3f would grow the geometry out of its boxes", asset.name, offset);
     base = slot_address(slot);
     for (int z = 0; z < 8; z++)
     for (int y = 0; y < 8; y++)
@@ -225,6 +238,8 @@ class chf_scene_builder;
       if (q > 127) q = 127;
       if (q < -128) q = -128;
       mem.write8(base + 32'(chf_ref_model::brick_offset(x, y, z)), 8'(q));
+      if (record && q < 0)
+        asset.interior.push_back(pack_sample(7 * ix + x, 7 * iy + y, 7 * iz + z));
     end
   endfunction
 
@@ -265,7 +280,7 @@ class chf_scene_builder;
       if (brick_minimum(asset, ix, iy, iz) < absent_from) begin
         int slot;
         slot = next_slot++;
-        write_brick(asset, slot, ix, iy, iz);
+        write_brick(asset, slot, ix, iy, iz, 0.0, 1);
         asset.slots.push_back(slot);
         entry = 16'h8000 | 16'(slot);
       end else begin
@@ -291,13 +306,9 @@ class chf_scene_builder;
   // Instances
   // ==========================================================================
 
-  // Largest stretch of the record's world-to-grid map, an upper bound of its
-  // norm from the Gershgorin bound on M'M, so that the clearance in world
-  // units is never overstated by the coefficients' rounding
-  static function real stretch(bit [31:0] words[16]);
-    bit  [15:0] raw    [9];
-    real        matrix [3] [3];
-    real        widest;
+  static function void record_map(bit [31:0] words[16], output real matrix[3][3],
+                                  output real shift[3]);
+    bit [15:0] raw[9];
     raw = '{
         words[8][15:0],
         words[8][31:16],
@@ -309,8 +320,33 @@ class chf_scene_builder;
         words[11][31:16],
         words[12][15:0]
     };
+    for (int r = 0; r < 3; r++) begin
+      shift[r] = real'($signed(words[13+r])) / 65536.0;
+      for (int c = 0; c < 3; c++) matrix[r][c] = real'($signed(raw[3*r+c])) / 1024.0;
+    end
+  endfunction
+
+  static function bit invert(real matrix[3][3], output real inverse[3][3]);
+    real determinant;
     for (int r = 0; r < 3; r++)
-    for (int c = 0; c < 3; c++) matrix[r][c] = real'($signed(raw[3*r+c]));
+    for (int c = 0; c < 3; c++)
+    inverse[c][r] = matrix[(r+1)%3][(c+1)%3] * matrix[(r+2)%3][(c+2)%3] -
+        matrix[(r+1)%3][(c+2)%3] * matrix[(r+2)%3][(c+1)%3];
+    determinant = 0.0;
+    for (int c = 0; c < 3; c++) determinant += matrix[0][c] * inverse[c][0];
+    if (determinant == 0.0) return 0;
+    for (int r = 0; r < 3; r++) for (int c = 0; c < 3; c++) inverse[r][c] /= determinant;
+    return 1;
+  endfunction
+
+  // Largest stretch of the record's world-to-grid map, an upper bound of its
+  // norm from the Gershgorin bound on M'M, so that the clearance in world
+  // units is never overstated by the coefficients' rounding
+  static function real stretch(bit [31:0] words[16]);
+    real matrix [3] [3];
+    real shift  [3];
+    real widest;
+    record_map(words, matrix, shift);
     widest = 0.0;
     for (int a = 0; a < 3; a++) begin
       real row;
@@ -323,7 +359,7 @@ class chf_scene_builder;
       end
       if (row > widest) widest = row;
     end
-    return $sqrt(widest) / 1024.0;
+    return $sqrt(widest);
   endfunction
 
   // World distance from the geometry to the outside of the record's grid
@@ -337,37 +373,124 @@ class chf_scene_builder;
     return nearest / spread;
   endfunction
 
-  // Rules of the instance record on the margin, checked on the record's words
-  function void check_margin(chf_placement inst);
-    real margin;
-    real representable;
-    real clearance;
+  // ==========================================================================
+  // World box
+  // ==========================================================================
+
+  // World extent of the baked geometry under the record's own map. The
+  // interpolated field can be negative only in a cell with a negative corner,
+  // so each negative sample stands for the cells around it, clipped to the
+  // grid. The half cell is widened by one raw step of G, because G is
+  // floored. Returns 0 for an asset with no negative sample.
+  static function bit geometry_extent(chf_asset asset, bit [31:0] words[16], output real low[3],
+                                      output real high[3]);
+    real matrix [3] [3];
+    real inverse[3] [3];
+    real shift  [3];
+    record_map(words, matrix, shift);
+    low  = '{1.0e9, 1.0e9, 1.0e9};
+    high = '{-1.0e9, -1.0e9, -1.0e9};
+    if (asset.interior.size() == 0 || !invert(matrix, inverse)) return 0;
+
+    foreach (asset.interior[i]) begin
+      real middle[3];
+      real half  [3];
+      for (int b = 0; b < 3; b++) begin
+        real sample;
+        real lower;
+        real upper;
+        sample = real'((asset.interior[i] >> (10 * b)) & 1023) / 7.0;
+        lower  = chf_shape::maxr(sample - 1.0 / 7.0 - 1.0 / 65536.0, 0.0);
+        upper  = sample + 1.0 / 7.0 + 1.0 / 65536.0;
+        if (upper > real'(1 << asset.log2[b])) upper = real'(1 << asset.log2[b]);
+        middle[b] = 0.5 * (lower + upper) - shift[b];
+        half[b]   = 0.5 * (upper - lower);
+      end
+      for (int a = 0; a < 3; a++) begin
+        real center;
+        real spread;
+        center = 0.0;
+        spread = 0.0;
+        for (int b = 0; b < 3; b++) begin
+          center += inverse[a][b] * middle[b];
+          spread += chf_shape::absr(inverse[a][b]) * half[b];
+        end
+        if (center - spread < low[a]) low[a] = center - spread;
+        if (center + spread > high[a]) high[a] = center + spread;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Box words from the extent, rounded outward
+  function void fit_box(chf_placement inst);
+    real low [3];
+    real high[3];
+    if (!geometry_extent(inst.asset, inst.words, low, high)) begin
+      low  = inst.center;
+      high = inst.center;
+    end
+    for (int a = 0; a < 3; a++) begin
+      inst.words[a]   = 32'(longint'($floor(low[a] * 65536.0)) - 1);
+      inst.words[3+a] = 32'(longint'($ceil(high[a] * 65536.0)) + 1);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Instance rules
+  // ==========================================================================
+
+  // Rules of 4.6 on the record's words. An instance marked illegal keeps its
+  // broken rules and only reports them.
+  function void check_instance(chf_placement inst);
+    string problems      [$];
+    real   margin;
+    real   representable;
+    real   clearance;
+    real   low           [3];
+    real   high          [3];
     margin        = real'(inst.words[6]) / 65536.0;
     representable = 127.0 * real'(inst.words[7][31:16]) / 4096.0;
     clearance     = clearance_world(inst.asset, inst.words);
-    if (inst.words[6][31]) $error("%s: margin %.5f is not below 2^31", inst.asset.name, margin);
+    if (inst.words[6][31]) problems.push_back($sformatf("margin %.5f is not below 2^31", margin));
     if (margin > representable)
-      $error(
-          "%s: margin %.5f exceeds the representable distance %.5f",
-          inst.asset.name,
-          margin,
-          representable
-      );
-    if (!inst.exceeds_clearance && margin > clearance)
-      $error(
-          "%s: margin %.5f exceeds the grid's clearance %.5f around the geometry",
-          inst.asset.name,
-          margin,
-          clearance
-      );
+      problems.push_back(
+          $sformatf("margin %.5f exceeds the representable distance %.5f", margin, representable));
+    if (margin > clearance)
+      problems.push_back(
+          $sformatf(
+          "margin %.5f exceeds the grid's clearance %.5f around the geometry", margin, clearance));
+    if (geometry_extent(inst.asset, inst.words, low, high))
+      for (int a = 0; a < 3; a++) begin
+        real box_min;
+        real box_max;
+        box_min = real'($signed(inst.words[a])) / 65536.0;
+        box_max = real'($signed(inst.words[3+a])) / 65536.0;
+        if (box_min > low[a] || box_max < high[a])
+          problems.push_back($sformatf(
+                             "box [%.5f, %.5f] on axis %0d cuts the geometry [%.5f, %.5f]",
+                             box_min,
+                             box_max,
+                             a,
+                             low[a],
+                             high[a]
+                             ));
+      end
+    foreach (problems[i])
+    if (inst.illegal == "") $error("%s: %s", inst.asset.name, problems[i]);
+    else
+      $display("NOTE %s, illegal on purpose (%s): %s", inst.asset.name, inst.illegal, problems[i]);
   endfunction
 
+  // ==========================================================================
+  // Instances
+  // ==========================================================================
+
   // The margin is the requested fraction of the representable distance,
-  // clamped to the grid's clearance unless exceed_clearance asks for an
-  // illegal instance on purpose
+  // clamped to the grid's clearance unless the call names a reason for an
+  // illegal instance
   function chf_placement place(chf_asset asset, real x, real y, real z, real scale = 0.5,
-                               real angle = 0.0, real margin_fraction = 0.9,
-                               bit exceed_clearance = 0);
+                               real angle = 0.0, real margin_fraction = 0.9, string illegal = "");
     chf_placement inst;
     longint       coefficient   [3] [3];
     longint       center_raw    [3];
@@ -376,14 +499,15 @@ class chf_scene_builder;
     real          sine;
     real          representable;
     longint       dscale;
-    inst        = new();
-    inst.asset  = asset;
-    inst.center = '{x, y, z};
-    inst.scale  = scale;
-    inst.angle  = angle;
-    cosine      = $cos(angle);
-    sine        = $sin(angle);
-    rotation    = '{'{cosine, -sine, 0.0}, '{sine, cosine, 0.0}, '{0.0, 0.0, 1.0}};
+    inst         = new();
+    inst.asset   = asset;
+    inst.center  = '{x, y, z};
+    inst.scale   = scale;
+    inst.angle   = angle;
+    inst.illegal = illegal;
+    cosine       = $cos(angle);
+    sine         = $sin(angle);
+    rotation     = '{'{cosine, -sine, 0.0}, '{sine, cosine, 0.0}, '{0.0, 0.0, 1.0}};
 
     // World to grid, G = M P + TR with the grid center at the placement
     for (int a = 0; a < 3; a++) begin
@@ -406,34 +530,24 @@ class chf_scene_builder;
       7'd0, 3'(asset.log2[2]), 3'(asset.log2[1]), 3'(asset.log2[0]), 16'(coefficient[2][2])
     };
 
-    // World box around the geometry, kept inside the grid so that its faces sample
-    begin
-      real reach;
-      real grid_center[3];
-      real half_grid;
-      for (int a = 0; a < 3; a++) grid_center[a] = (1 << asset.log2[a]) / 2.0;
-      reach = 0.0;
-      foreach (asset.shapes[i])
-      if (asset.shapes[i].reach(grid_center) > reach) reach = asset.shapes[i].reach(grid_center);
-      reach = reach + 0.2;
-      for (int a = 0; a < 3; a++) begin
-        half_grid = (1 << asset.log2[a]) / 2.0 * 0.97;
-        if (a < 2) half_grid = half_grid * 0.7;
-        inst.half_world[a] = ((reach < half_grid) ? reach : half_grid) / scale;
-      end
-    end
+    // World box around the baked geometry
+    fit_box(inst);
     for (int a = 0; a < 3; a++) begin
-      inst.words[a]   = fix16(inst.center[a] - inst.half_world[a]);
-      inst.words[3+a] = fix16(inst.center[a] + inst.half_world[a]);
+      real side_low;
+      real side_high;
+      inst.box_low[a]    = real'($signed(inst.words[a])) / 65536.0;
+      inst.box_high[a]   = real'($signed(inst.words[3+a])) / 65536.0;
+      side_low           = inst.center[a] - inst.box_low[a];
+      side_high          = inst.box_high[a] - inst.center[a];
+      inst.half_world[a] = chf_shape::maxr(side_low, side_high);
     end
 
     // Margin within what a sample can represent and within the grid's clearance
-    representable          = 127.0 / (asset.quant * scale);
-    inst.clearance_world   = clearance_world(asset, inst.words);
-    inst.exceeds_clearance = exceed_clearance;
-    inst.margin_world      = margin_fraction * representable;
-    inst.words[6]          = fix16(inst.margin_world);
-    if (!exceed_clearance && real'(inst.words[6]) / 65536.0 > inst.clearance_world) begin
+    representable        = 127.0 / (asset.quant * scale);
+    inst.clearance_world = clearance_world(asset, inst.words);
+    inst.margin_world    = margin_fraction * representable;
+    inst.words[6]        = fix16(inst.margin_world);
+    if (illegal == "" && real'(inst.words[6]) / 65536.0 > inst.clearance_world) begin
       inst.words[6]     = 32'(longint'($floor(inst.clearance_world * 65536.0)));
       inst.margin_world = real'(inst.words[6]) / 65536.0;
     end
@@ -441,7 +555,7 @@ class chf_scene_builder;
     if (dscale < 1) dscale = 1;
     if (dscale > 65535) dscale = 65535;
     inst.words[7] = {16'(dscale), asset.ind_offset};
-    check_margin(inst);
+    check_instance(inst);
     instances.push_back(inst);
     return inst;
   endfunction
@@ -454,7 +568,7 @@ class chf_scene_builder;
     inst  = instances[index];
     point = '{x, y, z};
     for (int a = 0; a < 3; a++) begin
-      excess[a] = chf_shape::absr(point[a] - inst.center[a]) - inst.half_world[a];
+      excess[a] = chf_shape::maxr(inst.box_low[a] - point[a], point[a] - inst.box_high[a]);
       if (excess[a] < 0.0) excess[a] = 0.0;
     end
     return chf_shape::length3(excess[0], excess[1], excess[2]);

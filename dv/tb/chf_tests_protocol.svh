@@ -9,6 +9,9 @@ class chf_protocol_test extends chf_test;
   localparam int PIN_REACH = 600;
   // Cycles from the release of a fill to its last beat on an idle R channel
   localparam int FILL_SPAN = 18;
+  // Rays aimed at the grid's corner bricks, outside the world box, must still
+  // select the instance, so its margin exceeds the grid's clearance
+  localparam string CORNER_REASON = "margin above the clearance for the corner bricks";
 
   chf_asset            grid;
   chf_placement        placement;
@@ -34,16 +37,14 @@ class chf_protocol_test extends chf_test;
     int warm[$];
     chf_job job;
     env.standard_setup();
-    mshrs                = int'(env.config_word[21:17]);
-    ways                 = int'(env.config_word[16:13]);
+    mshrs = int'(env.config_word[21:17]);
+    ways = int'(env.config_word[16:13]);
     env.axi.read_latency = 24;
-    env.axi.log_reads    = 1;
-    grid                 = env.scene.bake_one(SHAPE_SPHERE, 2.5, 0.0, 0.0, 3, 3, 1);
+    env.axi.log_reads = 1;
+    grid = env.scene.bake_one(SHAPE_SPHERE, 2.5, 0.0, 0.0, 3, 3, 1);
 
-    // The sphere overfills the two-brick slab so that every entry is present,
-    // and the margin exceeds the clearance on purpose so that rays aimed at
-    // corner bricks outside the world box still select the instance
-    placement = env.scene.place(grid, 20.0, 20.0, 20.0, 0.5, 0.0, 0.9, .exceed_clearance(1));
+    // The sphere overfills the two-brick slab so that every entry is present
+    placement = env.scene.place(grid, 20.0, 20.0, 20.0, 0.5, 0.0, 0.9, .illegal(CORNER_REASON));
 
     foreach (grid.slots[e])
       if (grid.slots[e] != e)
@@ -728,12 +729,10 @@ class chf_protocol_test extends chf_test;
           if (woken == 0) boundary = last_beat;
           woken++;
         end
-        tb_debug($sformatf(
-                 "offset %0d: last fill beat at %0d, probe brick read at %0d",
-                 offset,
-                 last_beat,
-                 latency
-                 ));
+        tb_debug(
+            $sformatf(
+            "offset %0d: last fill beat at %0d, probe brick read at %0d", offset, last_beat, latency
+            ));
       end
     end
     tb_info($sformatf(

@@ -146,6 +146,7 @@ class chf_retire_order_test extends chf_epoch_test;
       inst.words[a]   = chf_scene_builder::fix16(center[a] - inst.half_world[a]);
       inst.words[3+a] = chf_scene_builder::fix16(center[a] + inst.half_world[a]);
     end
+    env.scene.check_instance(inst);
     env.load_instances();
     env.set_params(16'd1024, 16'd262, 16'd64, 16'd29491);
     env.commit_now();
@@ -241,18 +242,16 @@ class chf_review_cache_test extends chf_protocol_test;
     bit     running;
     int     most;
     env.standard_setup();
-    mshrs                = int'(env.config_word[21:17]);
-    ways                 = int'(env.config_word[16:13]);
+    mshrs = int'(env.config_word[21:17]);
+    ways = int'(env.config_word[16:13]);
     env.axi.read_latency = 24;
-    grid                 = env.scene.bake_one(SHAPE_SPHERE, 2.5, 0.0, 0.0, 3, 3, 1);
-    atlas_low            = env.scene.slot_address(0);
-    atlas_high           = env.scene.slot_address(32768);
-    cursor               = 0;
+    grid = env.scene.bake_one(SHAPE_SPHERE, 2.5, 0.0, 0.0, 3, 3, 1);
+    atlas_low = env.scene.slot_address(0);
+    atlas_high = env.scene.slot_address(32768);
+    cursor = 0;
 
-    // The sphere overfills the two-brick slab so that every entry is present,
-    // and the margin exceeds the clearance on purpose so that rays aimed at
-    // corner bricks outside the world box still select the instance
-    placement = env.scene.place(grid, 20.0, 20.0, 20.0, 0.5, 0.0, 0.9, .exceed_clearance(1));
+    // The sphere overfills the two-brick slab so that every entry is present
+    placement = env.scene.place(grid, 20.0, 20.0, 20.0, 0.5, 0.0, 0.9, .illegal(CORNER_REASON));
 
     take_entries(40, entries);
     foreach (entries[i]) move_brick(entries[i], 512 * (i + 1));

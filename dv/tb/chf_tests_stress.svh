@@ -469,7 +469,7 @@ class chf_stress_test extends chf_epoch_test;
       coordinate[1] = (entry >> asset.log2[0]) & ((1 << asset.log2[1]) - 1);
       coordinate[2] = entry >> (asset.log2[0] + asset.log2[1]);
       env.scene.write_brick(asset, slot, coordinate[0], coordinate[1], coordinate[2],
-                            env.rng.uniform(-0.2, 0.2));
+                            env.rng.uniform(0.0, 0.2));
       retiring_slots.push_back(slot_of[flat]);
       slot_of[flat] = slot;
       slot_dirty[slot] = 1;
