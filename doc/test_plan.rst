@@ -613,11 +613,42 @@ its command in its first line. ``mixed.scene`` and ``mixed_blend.scene`` are
 the visibility cases: the same 2,048 rays over every shape kind, turned and
 scaled instances, with smooth blending off and on, and with rays that start
 inside geometry, graze, leave a face along its normal, pass a torus hole or
-reach the step limit of 40. They obey the grid rule of section 4.6 of the
-interface specification. The capsule of ``shapes_small.scene`` and
+reach the step limit of 40. They obey the box and grid rules of section 4.6
+of the interface specification. The capsule of ``shapes_small.scene`` and
 ``shapes_blend.scene`` is baked tight on purpose, so that selected positions
 beyond its box fall outside its grid, and those two cases are kept apart from
 the visibility figure for that reason.
+
+Every box must contain its instance's geometry. The interpolated distance can
+be below zero only in a cell that has a negative sample at one of its corners,
+so the geometry is taken as the union of those cells of the present bricks.
+The baker and the scene builder derive each box from these cells under the
+record's own coefficients and translation, widen it by one raw step of G
+because G is floored, and round it outward. Both then check the finished
+record. The baker reads every present brick back from the scene's memory
+image, maps the eight corners of each such cell into world space with the
+inverse of the record's map, and refuses the scene if a corner lies outside
+the box. ``bake_scene.py --check <files>`` runs the same check on existing
+cases. The builder checks the extent of those cells against the box words
+when an instance is placed, together with the margin rules, and a test that
+writes its own box words (``outside_grid``) calls the same check. An instance
+that breaks a rule on purpose names its reason at the call and is reported
+instead of refused. The brick grid of ``proto_c1`` to ``proto_c5``,
+``reserve_done`` and ``set_thrash`` does so, because rays aimed at its corner
+bricks outside the box must still select it. The builder also refuses a brick
+rewritten with a negative offset, which would grow the geometry out of its
+boxes, so the brick rewrites of ``stress`` raise distances by 0 to 0.2 grid
+units instead of moving them by up to 0.2 either way.
+
+``fillet.scene`` places two slabs 0.04 apart under a blend radius of 0.4,
+with a margin of 0.04, so that a ray 0.05 to 0.1 above their tops lies in the
+fillet between them while neither candidate is selected. Its expect lines
+take the two smallest box bounds of the unselected candidates (F1 and F2)
+into the blend, and the baker computes them by that rule itself, because the
+models still take one box floor. The case therefore fails in the full build
+until the unit and both models follow the two-floor rule, and it is listed in
+``dv/known_failures.list``. Without blending both rules give the same
+distance, so the stripped build passes.
 
 ``dv/scripts/compare_vis.py`` checks a dump against the integer model bit for
 bit and measures visibility against the float64 model. It prints every ray
@@ -775,20 +806,26 @@ The probe sees the epoch slot taken 2 cycles after the COMMIT write's
 response, and COMMIT_WAIT counts from there.
 
 The baked cases ``perf``, ``shapes_small``, ``shapes_blend``,
-``visibility``, ``overlap``, ``mixed`` and ``mixed_blend`` agree with the
-model on every expected result, and the unit matches both in the full build.
-Against the float64 model, 99.56% of the 4,096 rays of ``mixed`` and
-``mixed_blend`` are within 2 LSB (2,039 of 2,048 in each). Of the 18 misses,
-12 part where d / (2 d_prev) is between 0.96 and 0.997 with both runs on the
-same branch of section 7.3, and 6 part at t below 0.3 through a difference of
-1 to 2% in d. ``shapes_small`` gives 93 of 96 (96.9%), and its three misses
-part at t near 0.1 with d / (2 d_prev) below 0.5, so the rule at
-d = 2 d_prev is not their cause. Section 11 gives the coverage status.
+``visibility``, ``overlap``, ``mixed`` and ``mixed_blend`` were baked again
+with boxes taken from their baked cells, and every box of every case passes
+``bake_scene.py --check``. They agree with the model on every expected
+result, and the unit matches both in the full build. Against the float64
+model, 99.71% of the 4,096 rays of ``mixed`` and ``mixed_blend`` are within
+2 LSB (2,042 of 2,048 in each), and 798 of the 800 rays of ``visibility``.
+Of the 12 misses of the two mixed cases, 6 part where d / (2 d_prev) is
+between 0.95 and 0.997 with both runs on the same branch of section 7.3, and
+6 part at t below 0.3 through a difference of 1.6 to 2.3% in d. A float64 model
+that truncates the trilinear weights as the unit does (interface
+specification, section 7.6) is within 2 LSB of the unit on every one of
+them. ``shapes_small`` gives 93 of 96 (96.9%), and its three misses come
+from the same weights, as section 7.6 of the interface specification gives.
+Section 11 gives the coverage status.
 
 The tests of sections 3.5 and 3.6 pass on both builds in ``make test``,
 among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
-``retire_order``, ``commit_full`` and every seed of ``stress``. No test is
-listed as a known failure.
+``retire_order``, ``commit_full`` and every seed of ``stress``. Test
+``scene`` on ``fillet.scene`` (seed 9) fails in the full build until the
+two-floor rule lands, and it is the one known failure (section 6).
 
 10 Formal proofs
 ================
