@@ -538,11 +538,12 @@ windows of 1,000 cycles around the commit, and ``make perf`` runs them at
 The lattice scene above selects at most one candidate per step, so it never
 takes a second pass or a sub-bank conflict. The tests ``overlap_perf`` and
 ``overlap_commit`` load the baked case ``overlap.scene`` instead. Its 16
-instances of four assets sit on a lattice with a pitch of 0.68 against a
-reach of box plus margin near 0.6, so the instances of a list overlap. The
+instances of four assets sit on a lattice with a pitch of 0.63 against a
+reach of box plus margin near 0.56, so the instances of a list overlap. The
 lists hold the eight instances nearest to each ray. The baker's integer
-model gives 2 to 4 selected candidates for 82% of the steps and 5 or more
-for 3%, printed in the case's header.
+model gives 2 to 4 selected candidates for 79% of the steps and 5 or more
+for 3.4%, printed in the case's header. The pitch was 0.68 before the boxes
+were fitted to the baked cells, which made them smaller.
 
 ``overlap_perf`` posts the four jobs of 1,024 rays at once. Its window opens
 after 1,024 admissions and closes 300 admissions before the end, both taken

@@ -937,9 +937,9 @@ def overlap_scene(scene, ray_count):
     scene.step_scale = 0.6
     scene.report_selection = True
 
-    # Lattice pitch 0.7 against a reach of box plus margin near 0.6, so that
+    # Lattice pitch 0.63 against a reach of box plus margin near 0.56, so that
     # neighbouring instances overlap and a step selects two to four of them
-    pitch = 0.68
+    pitch = 0.63
     names = ["sphere", "capsule", "torus", "box"]
     for n in range(16):
         x = pitch * (n % 4 - 1.5) + rng.uniform(-0.05, 0.05)
