@@ -810,7 +810,7 @@ The baked cases ``perf``, ``shapes_small``, ``shapes_blend``,
 ``visibility``, ``overlap``, ``mixed`` and ``mixed_blend`` were baked again
 with boxes taken from their baked cells, and every box of every case passes
 ``bake_scene.py --check``. They agree with the model on every expected
-result, and the unit matches both in the full build. Against the float64
+result, and the unit matches the model in both builds. Against the float64
 model, 99.71% of the 4,096 rays of ``mixed`` and ``mixed_blend`` are within
 2 LSB (2,042 of 2,048 in each), and 798 of the 800 rays of ``visibility``.
 Of the 12 misses of the two mixed cases, 6 part where d / (2 d_prev) is
