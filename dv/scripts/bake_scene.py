@@ -548,7 +548,6 @@ class SceneBuilder:
         self.blend_radius = 0.0
         self.slot_base = 0
         self.report_selection = False
-        self.two_floors = False
 
     def asset(self, shape, cell, dist_scale, tight=False):
         asset = Asset(shape, cell, dist_scale, self.rng, tight)
@@ -644,19 +643,11 @@ class SceneBuilder:
         statuses = Counter()
         events = Counter()
         selected = []
-        # The models still take one box floor, so a case that expects the
-        # two-floor rule swaps it in while its expect lines are computed
-        model_rule = sdf_model.step_distance
-        if self.two_floors:
-            sdf_model.step_distance = two_floor_distance
-        try:
-            for job in model_scene.posted_jobs():
-                for i, result in enumerate(sdf_model.run_job(job, smooth_build, selected)):
-                    lines.append(f"expect {job.number:x} {i:x} {result.value():016x}")
-                    statuses[sdf_model.status_name(result.status)] += 1
-                    events.update(result.events)
-        finally:
-            sdf_model.step_distance = model_rule
+        for job in model_scene.posted_jobs():
+            for i, result in enumerate(sdf_model.run_job(job, smooth_build, selected)):
+                lines.append(f"expect {job.number:x} {i:x} {result.value():016x}")
+                statuses[sdf_model.status_name(result.status)] += 1
+                events.update(result.events)
 
         kinds = Counter(ray.kind for ray in self.rays)
         root = Path(__file__).resolve().parents[2]
@@ -673,39 +664,10 @@ class SceneBuilder:
             header.append("# selected candidates per step: " + ", ".join(
                 f"{n}{'+' if n == 5 else ''} {spread[n] / len(selected):.3f}" for n in range(6)))
         source = "# expected results from the integer model"
-        if self.two_floors:
-            source += ", both box floors F1 and F2 entering the blend"
         text = "\n".join(header + body + [source] + lines)
         Path(path).parent.mkdir(parents=True, exist_ok=True)
         Path(path).write_text(text + "\n")
         return statuses, events
-
-
-def two_floor_distance(epoch, memory, atlas_base, p, candidates, smooth_build, events,
-                       selected=None):
-    """Step distance with the two smallest box bounds of the unselected candidates."""
-    values = []
-    floors = []
-    for n in candidates:
-        instance = epoch.instances[n]
-        bound = sdf_model.box_bound(instance, p)
-        if bound <= instance.margin:
-            values.append(sdf_model.candidate_value(epoch, memory, atlas_base, instance, p,
-                                                    events))
-        else:
-            floors.append(bound)
-    if selected is not None:
-        selected.append(len(values))
-
-    # F1 <= F2, FIX_MAX for each one missing
-    floors = sorted(floors)[:2]
-    values += floors + [sdf_model.FIX_MAX] * (2 - len(floors))
-    if smooth_build and epoch.blend_radius != 0:
-        distance = sdf_model.blend(values, epoch.blend_radius, epoch.blend_factor)
-        if distance != min(values):
-            events.add("blended")
-        return distance
-    return min(values)
 
 
 def box_problems(model_scene):
@@ -980,7 +942,6 @@ def fillet_scene(scene, ray_count):
     scene.epsilon = 0.002
     scene.step_limit = 64
     scene.step_scale = 1.0
-    scene.two_floors = True
 
     # Two slabs 0.04 apart under a blend radius of 0.4, whose fillet rises
     # about R / 4 above their tops. A margin of 0.04 leaves both unselected

@@ -206,6 +206,9 @@ def main():
               f"{VIS_TOLERANCE} LSB, {fraction:.4f}")
     print(f"METRIC visibility_within_2lsb {fraction:.4f}")
     print(f"TARGET visibility_within_2lsb {fraction:.4f} {VIS_TARGET} {verdict}")
+    if verdict == "MISSED":
+        failures.append(f"visibility {fraction:.4f} within {VIS_TOLERANCE} LSB, "
+                        f"below {VIS_TARGET}")
 
     print(f"{len(dump)} results dumped, {len(expected)} expected, {len(failures)} problems")
     if failures:
