@@ -426,7 +426,11 @@ the margin must not exceed the distance that a sample of the instance can
 represent, so that a candidate beyond its margin may be bounded by its box
 alone. The grid must extend at least the margin beyond the instance's
 surface, so that every point outside the grid is at least the margin away
-from the geometry. The margin must be below 2^31.
+from the geometry. The margin must be below 2^31. In an epoch with smooth
+blending, every instance's margin must also be at least
+floor(R * R * Q / 2^32) + floor(E * TMAX / 2^16) for the largest TMAX of
+the epoch's rays (section 6.7). Otherwise two box floors can blend below the
+shadow threshold in open space, and the ray finishes with status SHADOW.
 
 4.7 Brick
 ---------
@@ -616,9 +620,15 @@ are sampled does not change the result. R must be below 2^20.
 
 D does not exceed the blend of the true distances, because the blend is
 nondecreasing in m1 and in m2 and the two smallest of a set of lower bounds
-are lower bounds of the two smallest true values. This holds for Q at most
-2^30 / R, the raw value of q = 1/(4r). A larger Q can make D fall as m1
-rises, and the bound then does not hold.
+are lower bounds of the two smallest true values. This holds while
+(2R - 1) * Q < 2^32, which the raw value of q = 1/(4r), floor(2^30 / R),
+meets. A larger Q can make D fall as m1 rises, and the bound then does not
+hold.
+
+The blend can lower D below the smallest of its values by up to
+floor(R * R * Q / 2^32), also where both values are box floors or MARGIN
+values and no geometry is near. The margin rule of section 4.6 keeps such a
+step above the shadow threshold.
 
 7 Cone step
 ===========

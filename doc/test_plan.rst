@@ -739,8 +739,8 @@ reading below.
 * Ignored low address bits of RING_BASE, ATLAS_BASE, IND_BASE and
   IND_INVAL_BASE are not compared on read-back. Every other bit outside a
   field must read as 0.
-* The multiset of the smooth blend always contains the box floor F, also
-  when F is FIX_MAX.
+* The multiset of the smooth blend always contains both box floors F1 and
+  F2, also when either is FIX_MAX.
 * STEPS counts the step that finishes a ray with SHADOW, as the result's
   step count does.
 * A ray's result counts as accepted by the memory at its W handshake for
