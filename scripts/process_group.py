@@ -1,44 +1,73 @@
 # ============================================================================
-# process_group.py : commands run in process groups, killed on a time-out
+# process_group.py : commands run in process groups, timed and killed
 # ============================================================================
 
 import os
 import signal
 import subprocess
+import tempfile
 import threading
+import time
 
 LIVE = {}
 LIVE_LOCK = threading.Lock()
 stopping = False
 
+# Every command's wall time, and the CPU time of its whole group
+TOTAL = {"commands": 0, "cpu": 0.0}
+TOTAL_LOCK = threading.Lock()
+
 
 def run_group(command, timeout, out=None, cwd=None, env=None):
     """Runs a command as the leader of its own process group. Returns the exit code, or
-    None when the group was killed on a time-out, and stdout and stderr when out is not
-    given."""
+    None when the group was killed on a time-out, stdout and stderr when out is not
+    given, and the wall and CPU seconds of the group."""
+    capture = out is None
+    if capture:
+        out = tempfile.TemporaryFile("w+")
+        errors_file = tempfile.TemporaryFile("w+")
+    started = time.monotonic()
     with LIVE_LOCK:
         if stopping:
-            return None, "", ""
-        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=out or subprocess.PIPE,
-                                   stderr=subprocess.STDOUT if out else subprocess.PIPE,
+            return None, "", "", (0.0, 0.0)
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=out,
+                                   stderr=errors_file if capture else subprocess.STDOUT,
                                    text=True, start_new_session=True)
         LIVE[process.pid] = process
-    timed_out = False
+    timed_out = threading.Event()
+
+    def expire():
+        timed_out.set()
+        kill_group(process)
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+
+    # The leader is reaped here rather than by Popen, because wait4 also gives the
+    # CPU time of every descendant that its parent waited for
     try:
-        output, errors = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        timed_out = True
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
     finally:
-        # Make, the compiler, eqy's solvers and a testbench's helpers run below the
-        # leader, so the whole group is killed, not only the process that was started
-        if timed_out or process.returncode is None:
-            kill_group(process)
-            process.communicate()
+        timer.cancel()
         with LIVE_LOCK:
             LIVE.pop(process.pid, None)
-    if timed_out:
-        return None, "", ""
-    return process.returncode, output or "", errors or ""
+    wall = time.monotonic() - started
+    cpu = usage.ru_utime + usage.ru_stime
+    with TOTAL_LOCK:
+        TOTAL["commands"] += 1
+        TOTAL["cpu"] += cpu
+
+    output = errors = ""
+    if capture:
+        out.seek(0)
+        errors_file.seek(0)
+        output, errors = out.read(), errors_file.read()
+        out.close()
+        errors_file.close()
+    if timed_out.is_set():
+        return None, "", "", (wall, cpu)
+    return process.returncode, output, errors, (wall, cpu)
 
 
 def kill_group(process):
@@ -46,6 +75,11 @@ def kill_group(process):
         os.killpg(process.pid, signal.SIGKILL)
     except ProcessLookupError:
         pass
+
+
+def cost(seconds):
+    wall, cpu = seconds
+    return f"wall {wall:.1f} s cpu {cpu:.1f} s"
 
 
 def interrupt(number, frame):

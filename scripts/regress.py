@@ -7,9 +7,10 @@ import argparse
 import concurrent.futures
 import os
 import sys
+import time
 from pathlib import Path
 
-from process_group import kill_on_signals, run_group
+from process_group import TOTAL, cost, kill_on_signals, run_group
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path("build")
@@ -33,7 +34,7 @@ def read_list(path, default):
 
 def compile_bench(name, build, files, top, jobs):
     if build == "script":
-        return "script", None
+        return "script", None, (0.0, 0.0)
     mdir = BUILD / "sim" / name / build
     log = BUILD / "log" / name / build / "compile.log"
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -41,10 +42,10 @@ def compile_bench(name, build, files, top, jobs):
     flist = Path("rtl") / f"chf_{build}.f"
     if not flist.is_file():
         log.write_text(f"{flist} is missing\n")
-        return None, f"{flist} is missing"
+        return None, f"{flist} is missing", (0.0, 0.0)
     if not files.is_file():
         log.write_text(f"{files} is missing\n")
-        return None, f"{files} is missing"
+        return None, f"{files} is missing", (0.0, 0.0)
 
     # Lint-class warnings are not fatal here because lint owns them
     command = [
@@ -57,15 +58,29 @@ def compile_bench(name, build, files, top, jobs):
     if coverage:
         command += COVERAGE_FLAGS
     with log.open("w") as out:
-        status, _, _ = run_group(command, compile_timeout, out)
+        status, _, _, seconds = run_group(command, compile_timeout, out)
     if status is None:
-        return None, "compile time-out"
+        return None, "compile time-out", seconds
     if status != 0:
-        return None, f"compile failed, see {log}"
-    return mdir / top, None
+        return None, f"compile failed, see {log}", seconds
+    return mdir / top, None, seconds
 
 
 def run_bench(binary, seed, plusargs, log, timeout, post=None):
+    """The reason the run failed, or None, and its wall and CPU seconds."""
+    spent = [0.0, 0.0]
+
+    def group(command, out=None):
+        status, output, errors, seconds = run_group(command, timeout, out)
+        spent[0] += seconds[0]
+        spent[1] += seconds[1]
+        return status, output, errors
+
+    problem = check_run(binary, seed, plusargs, log, timeout, post, group)
+    return problem, tuple(spent)
+
+
+def check_run(binary, seed, plusargs, log, timeout, post, group):
     log.parent.mkdir(parents=True, exist_ok=True)
     if binary == "script":
         command = ["bash", *plusargs]
@@ -77,7 +92,7 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
         if coverage:
             command.append(f"+verilator+coverage+file+{log.with_suffix('.dat')}")
     with log.open("w") as out:
-        status, _, _ = run_group(command, timeout, out)
+        status, _, _ = group(command, out)
     if status is None:
         return f"time-out after {timeout} s"
     lines = log.read_text(errors="replace").splitlines()
@@ -90,7 +105,7 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
         return "no TEST PASSED line"
     if post:
         # A check that reads the run's output files, such as a result dump
-        status, output, errors = run_group(["bash", "-c", post], timeout)
+        status, output, errors = group(["bash", "-c", post])
         if status is None:
             return "post check time-out"
         with log.open("a") as out:
@@ -165,6 +180,7 @@ def execute(plan, jobs, timeout):
     failed = 0
     known_failed = 0
     known = known_failures()
+    spent = {"build": [0, 0.0], "run": [0, 0.0]}
     compile_jobs = max(1, min(len(plan), jobs // 2))
 
     # The top-level benches are the longest builds, so they start first, and
@@ -182,8 +198,11 @@ def execute(plan, jobs, timeout):
         for future in concurrent.futures.as_completed(builds):
             index = builds[future]
             name, build, files, top, runs = plan[index]
-            binary, problem = future.result()
-            print(f"BUILD {name} {build}", flush=True)
+            binary, problem, seconds = future.result()
+            if build != "script":
+                spent["build"][0] += 1
+                spent["build"][1] += seconds[1]
+            print(f"BUILD {name} {build} {cost(seconds)}", flush=True)
             for seed, plusargs, log, post in runs:
                 test = plusargs[0].split("=", 1)[1] if plusargs and plusargs[0].startswith("+test=") else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
@@ -196,20 +215,26 @@ def execute(plan, jobs, timeout):
                                                                        post),
                                            None, reason))
         for label, log, future, problem, reason in [run for runs in results for run in runs]:
+            seconds = (0.0, 0.0)
             if future is not None:
-                problem = future.result()
+                problem, seconds = future.result()
+                spent["run"][0] += 1
+                spent["run"][1] += seconds[1]
             if problem is None:
                 passed += 1
                 note = " (listed as a known failure, now passes)" if reason else ""
-                print(f"PASS {label}{note}")
+                print(f"PASS {label}{note} [{cost(seconds)}]")
             elif reason is not None:
                 known_failed += 1
-                print(f"KNOWN {label}: {problem} ({log}); known issue: {reason}")
+                print(f"KNOWN {label}: {problem} ({log}); known issue: {reason} "
+                      f"[{cost(seconds)}]")
             else:
                 failed += 1
-                print(f"FAIL {label}: {problem} ({log})")
+                print(f"FAIL {label}: {problem} ({log}) [{cost(seconds)}]")
     if known_failed:
         print(f"{known_failed} known failures, each listed in dv/known_failures.list")
+    for kind, (count, cpu) in spent.items():
+        print(f"TIME {kind}s {count}, cpu {cpu:.1f} s")
     return passed, failed
 
 
@@ -236,6 +261,7 @@ def main():
         BUILD = Path("build") / "cov"
         coverage = True
 
+    started = time.monotonic()
     extra = args.plusargs.split()
     missing = 0
     if args.unit:
@@ -262,6 +288,8 @@ def main():
 
     passed, failed = execute(plan, args.jobs, args.timeout)
     failed += missing
+    print(f"TIME total wall {time.monotonic() - started:.1f} s, cpu {TOTAL['cpu']:.1f} s "
+          f"with {args.jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or passed == 0 else 0
 
