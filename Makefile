@@ -17,13 +17,18 @@ REGRESS        := python3 scripts/regress.py --jobs $(JOBS) --timeout $(TIMEOUT)
 
 SOAK_TIMEOUT ?= 3600
 
-.PHONY: ci lint test elab formal model perf soak top mutants clean
+.PHONY: ci ci-steps lint test elab formal model perf soak top mutants clean
 
 # ============================================================================
 # CI
 # ============================================================================
 
-ci: lint elab coverage formal mutants
+CI_STEPS := lint elab coverage formal mutants
+
+ci: $(CI_STEPS)
+
+ci-steps:
+	@echo $(CI_STEPS)
 
 # ============================================================================
 # Lint
