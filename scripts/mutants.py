@@ -7,9 +7,9 @@ import argparse
 import concurrent.futures
 import os
 import re
-import resource
 import shutil
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -129,10 +129,29 @@ def apply(mutant, tree):
 # Build and run
 # ============================================================================
 
-def run_group(command, log, timeout, cwd=None, env=None, append=False):
+# Wall and CPU seconds of the current task, by build, run and proof
+ledger = threading.local()
+
+
+def run_group(command, log, timeout, cwd=None, env=None, append=False, kind="build"):
     """Exit code of the command, or None when its process group was killed on a time-out."""
     with log.open("a" if append else "w") as out:
-        return process_group.run_group(command, timeout, out, cwd=cwd, env=env)[0]
+        status, _, _, seconds = process_group.run_group(command, timeout, out, cwd=cwd,
+                                                        env=env)
+    spent = ledger.spent.setdefault(kind, [0.0, 0.0])
+    spent[0] += seconds[0]
+    spent[1] += seconds[1]
+    return status
+
+
+def timed(function, *args):
+    """Result of a task and what its commands cost."""
+    ledger.spent = {}
+    return function(*args), ledger.spent
+
+
+def costs(spent):
+    return ", ".join(f"{kind} {process_group.cost(seconds)}" for kind, seconds in spent.items())
 
 
 def bench(test):
@@ -203,7 +222,7 @@ def run(tree, test, seed, timeout):
     log = tree / f"run_{re.sub(r'[^A-Za-z0-9]+', '_', test)}_seed{seed}.log"
     command = [str(Path(f"obj_{top}") / top), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}", f"+seed={seed}", *plusargs]
-    status = run_group(command, log, timeout, cwd=tree)
+    status = run_group(command, log, timeout, cwd=tree, kind="run")
     if status is None:
         return "error", f"wall-clock time-out after {timeout} s"
     lines = log.read_text(errors="replace").splitlines()
@@ -293,7 +312,7 @@ def equivalence(mutant, tree):
     config.write_text("\n".join([*sections, "[strategy sat]", "use sat", "depth 5", ""]))
     log = tree / "equivalence.log"
     status = run_group(["eqy", "-j", "1", "-f", "equivalence.eqy"], log, COMPILE_TIMEOUT,
-                       cwd=tree, env={**os.environ, "TMPDIR": "/tmp"})
+                       cwd=tree, env={**os.environ, "TMPDIR": "/tmp"}, kind="proof")
     if status is None:
         return "error", "eqy time-out"
     text = log.read_text(errors="replace")
@@ -328,7 +347,7 @@ def main():
     if len(waived) > 2:
         print(f"FAIL {len(waived)} mutants waived, at most 2 are allowed")
         return 1
-    started = time.time()
+    started = time.monotonic()
 
     # Every killing test passes first on the unmutated sources
     checked = [mutant for mutant in mutants if not mutant["result"].startswith("waived")]
@@ -337,33 +356,46 @@ def main():
     for mutant in checked:
         if mutant["result"] != "equivalent":
             benches.setdefault(bench(mutant["test"])[0], []).append(mutant)
-    failed = 0
+    counts = {"killed": 0, "equivalent": 0, "survived": 0, "error": 0}
+    baseline_failures = 0
+    spent_by_kind = {}
 
-    def report(mutant, outcome, detail):
-        nonlocal failed
+    def book(spent):
+        for kind, (wall, cpu) in spent.items():
+            total = spent_by_kind.setdefault(kind, [0, 0.0])
+            total[0] += 1
+            total[1] += cpu
+
+    def report(mutant, result, spent):
+        outcome, detail = result
+        book(spent)
         label = f"{mutant['id']} {mutant['file']} {mutant['test']} seed {mutant['seed']}"
         if outcome == "killed" or outcome == mutant["result"] == "equivalent":
-            print(f"{outcome.upper()} {label}: {detail}", flush=True)
+            name = outcome
         else:
-            failed += 1
-            name = "SURVIVED" if outcome == "passed" else "ERROR"
-            print(f"{name} {label}: {detail}", flush=True)
+            name = "survived" if outcome == "passed" else "error"
+        counts[name] += 1
+        print(f"{name.upper()} {label}: {detail} [{costs(spent)}]", flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Proofs and the top-level bench take longest, so they start first, and the
         # mutants of a bench follow once its unmutated build can be reused
-        pending = {pool.submit(run_mutant, mutant, None, args.timeout): ("mutant", mutant)
+        pending = {pool.submit(timed, run_mutant, mutant, None, args.timeout): ("mutant", mutant)
                    for mutant in proofs}
         order = sorted(benches, key=lambda top: (top != "tb_chf_top", -len(benches[top])))
         for top in order:
-            pending[pool.submit(build_baseline, top, benches[top][0]["test"])] = ("build", top)
+            pending[pool.submit(timed, build_baseline, top,
+                                benches[top][0]["test"])] = ("build", top)
         while pending:
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, item = pending.pop(future)
+                result, spent = future.result()
                 if kind == "build":
-                    tree, problem = future.result()
+                    tree, problem = result
+                    book(spent)
+                    print(f"BUILD baseline {item} {costs(spent)}", flush=True)
                     reference = None if problem else tree / f"obj_{item}"
                     runs = []
                     for mutant in benches[item]:
@@ -372,33 +404,37 @@ def main():
                     for test, seed in runs:
                         if problem:
                             work = concurrent.futures.Future()
-                            work.set_result(("error", problem))
+                            work.set_result((("error", problem), {}))
                         else:
-                            work = pool.submit(run, tree, test, seed, args.timeout)
+                            work = pool.submit(timed, run, tree, test, seed, args.timeout)
                         pending[work] = ("base", (test, seed))
                     for mutant in benches[item]:
-                        pending[pool.submit(run_mutant, mutant, reference,
+                        pending[pool.submit(timed, run_mutant, mutant, reference,
                                             args.timeout)] = ("mutant", mutant)
                 elif kind == "base":
-                    outcome, detail = future.result()
+                    outcome, detail = result
                     test, seed = item
+                    book(spent)
                     if outcome != "passed":
-                        failed += 1
-                        print(f"FAIL baseline {test} seed {seed}: {outcome}, {detail}",
-                              flush=True)
+                        baseline_failures += 1
+                        print(f"FAIL baseline {test} seed {seed}: {outcome}, {detail} "
+                              f"[{costs(spent)}]", flush=True)
                     else:
-                        print(f"PASS baseline {test} seed {seed}", flush=True)
+                        print(f"PASS baseline {test} seed {seed} [{costs(spent)}]", flush=True)
                 else:
-                    report(item, *future.result())
+                    report(item, result, spent)
     for mutant in waived:
         print(f"WAIVED {mutant['id']} {mutant['file']}: {mutant['result']}")
 
-    minutes = (time.time() - started) / 60
-    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    cpu_minutes = (usage.ru_utime + usage.ru_stime) / 60
-    print(f"{len(mutants)} mutants, {len(waived)} waived, {failed} failures, "
-          f"{minutes:.1f} minutes with {args.jobs} jobs, {cpu_minutes:.1f} CPU-minutes")
-    return 1 if failed else 0
+    wall = time.monotonic() - started
+    cpu = process_group.TOTAL["cpu"]
+    for kind, (count, seconds) in spent_by_kind.items():
+        print(f"TIME {kind} {count} tasks, cpu {seconds:.1f} s")
+    print(f"TIME total wall {wall:.1f} s, cpu {cpu:.1f} s with {args.jobs} jobs")
+    print(f"{len(mutants)} mutants: {counts['killed']} killed, {counts['equivalent']} equivalent, "
+          f"{len(waived)} waived, {counts['survived']} survived, {counts['error']} errors, "
+          f"{baseline_failures} baseline failures")
+    return 1 if counts["survived"] or counts["error"] or baseline_failures else 0
 
 
 if __name__ == "__main__":
