@@ -91,7 +91,7 @@ elab-%:
 # Formal
 # ============================================================================
 
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(shell j=$(JOBS); echo $$((j < 4 ? j : 4)))
 
 formal:
 	JOBS=$(FORMAL_JOBS) scripts/formal.sh

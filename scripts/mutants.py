@@ -14,6 +14,7 @@ import time
 from pathlib import Path
 
 import process_group
+import regress
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = Path("dv") / "mutants" / "mutants.tsv"
@@ -164,6 +165,19 @@ def bench(test):
     raise SystemExit(f"unknown test '{test}'")
 
 
+def regression_plusargs(test, seed):
+    """Plusargs of the top-level test as dv/top/tests.list runs it with this seed, so that
+    a mutant meets the same cycle budget as the regression."""
+    name, *plusargs = test.split()
+    kind, _, name = name.partition("/")
+    if kind != "top" or plusargs:
+        return []
+    for entry, entry_seed, extra, only, post in regress.top_tests():
+        if entry == name and entry_seed == seed and not post:
+            return extra
+    return []
+
+
 def keep_unchanged(objects, reference):
     """Give every generated file equal to the reference build its old time stamp."""
     kept = 0
@@ -219,6 +233,7 @@ def build(tree, test, reference=None):
 
 def run(tree, test, seed, timeout):
     top, _, plusargs = bench(test)
+    plusargs += regression_plusargs(test, seed)
     log = tree / f"run_{re.sub(r'[^A-Za-z0-9]+', '_', test)}_seed{seed}.log"
     command = [str(Path(f"obj_{top}") / top), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}", f"+seed={seed}", *plusargs]
