@@ -6,7 +6,9 @@
 import argparse
 import concurrent.futures
 import os
+import shutil
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -22,6 +24,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_CFLAGS = ["-CFLAGS", "-O1", "--output-groups", "0"]
 coverage = False
 compile_timeout = 1800
+runtime_lock = threading.Lock()
 
 
 def read_list(path, default):
@@ -30,6 +33,20 @@ def read_list(path, default):
     lines = [line.split("#", 1)[0].strip() for line in path.read_text().splitlines()]
     lines = [line for line in lines if line]
     return lines or default
+
+
+def share_runtime(mdir, keep):
+    """Copies the objects of the Verilator runtime between benches of one regression."""
+    shared = BUILD / "sim" / "verilated"
+    with runtime_lock:
+        if keep:
+            if not any(shared.glob("verilated*.o")):
+                shared.mkdir(parents=True, exist_ok=True)
+                for path in mdir.glob("verilated*.[od]"):
+                    shutil.copy2(path, shared / path.name)
+        else:
+            for path in shared.glob("verilated*.[od]"):
+                shutil.copy(path, mdir / path.name)
 
 
 def compile_bench(name, build, files, top, jobs):
@@ -49,7 +66,7 @@ def compile_bench(name, build, files, top, jobs):
 
     # Lint-class warnings are not fatal here because lint owns them
     command = [
-        "verilator", "--binary", "--timing", "--assert",
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert",
         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
         *(COVERAGE_CFLAGS if coverage else ["-CFLAGS", "-O2"]), "-j", str(jobs),
         "--Mdir", str(mdir), "--top-module", top, "-o", top,
@@ -57,12 +74,26 @@ def compile_bench(name, build, files, top, jobs):
     ]
     if coverage:
         command += COVERAGE_FLAGS
+
     with log.open("w") as out:
         status, _, _, seconds = run_group(command, compile_timeout, out)
+    if status is None:
+        return None, "verilator time-out", seconds
+    if status != 0:
+        return None, f"verilator failed, see {log}", seconds
+
+    # Every bench of a regression has the same C++ flags, so the runtime is compiled
+    # once. The copies must be newer than the make file that Verilator has just written.
+    share_runtime(mdir, keep=False)
+    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs), top]
+    with log.open("a") as out:
+        status, _, _, more = run_group(make, compile_timeout, out)
+    seconds = (seconds[0] + more[0], seconds[1] + more[1])
     if status is None:
         return None, "compile time-out", seconds
     if status != 0:
         return None, f"compile failed, see {log}", seconds
+    share_runtime(mdir, keep=True)
     return mdir / top, None, seconds
 
 
