@@ -222,12 +222,16 @@ def build(tree, test, reference=None):
         kept = keep_unchanged(objects, reference)
         with log.open("a") as out:
             out.write(f"mutants.py: {kept} generated files equal to {reference}\n")
+    else:
+        regress.share_runtime(objects, keep=False, shared=WORK / "verilated")
     status = run_group(["make", "-C", objects.name, "-f", f"V{top}.mk", "-j", "1"], log,
                        COMPILE_TIMEOUT, cwd=tree, append=True)
     if status is None:
         return "compile time-out"
     if status != 0:
         return f"build error, see {log}"
+    if reference is None:
+        regress.share_runtime(objects, keep=True, shared=WORK / "verilated")
     return None
 
 
@@ -363,6 +367,7 @@ def main():
         print(f"FAIL {len(waived)} mutants waived, at most 2 are allowed")
         return 1
     started = time.monotonic()
+    shutil.rmtree(WORK / "verilated", ignore_errors=True)
 
     # Every killing test passes first on the unmutated sources
     checked = [mutant for mutant in mutants if not mutant["result"].startswith("waived")]

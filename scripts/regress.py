@@ -35,9 +35,10 @@ def read_list(path, default):
     return lines or default
 
 
-def share_runtime(mdir, keep):
-    """Copies the objects of the Verilator runtime between benches of one regression."""
-    shared = BUILD / "sim" / "verilated"
+def share_runtime(mdir, keep, shared=None):
+    """Copies the objects of the Verilator runtime between benches built with one set of
+    C++ flags."""
+    shared = shared or BUILD / "sim" / "verilated"
     with runtime_lock:
         if keep:
             if not any(shared.glob("verilated*.o")):
@@ -210,6 +211,10 @@ def execute(plan, jobs, timeout):
     passed = 0
     failed = 0
     known_failed = 0
+
+    # The runtime objects are kept for one regression only, so that a new Verilator
+    # never links objects of the old one
+    shutil.rmtree(BUILD / "sim" / "verilated", ignore_errors=True)
     known = known_failures()
     spent = {"build": [0, 0.0], "run": [0, 0.0]}
     compile_jobs = max(1, min(len(plan), jobs // 2))
