@@ -69,12 +69,16 @@ soak:
 
 COV_TIMEOUT ?= 1200
 
+# The instrumented top-level build took over 1,800 s of wall time on a loaded host
+COV_COMPILE_TIMEOUT ?= 3600
+
 .PHONY: coverage
 
 coverage:
 	rm -rf build/cov/log
 	@mkdir -p build/cov
-	set -o pipefail; python3 scripts/regress.py --jobs $(JOBS) --timeout $(COV_TIMEOUT) --coverage \
+	set -o pipefail; python3 scripts/regress.py --jobs $(JOBS) --timeout $(COV_TIMEOUT) \
+	  --compile-timeout $(COV_COMPILE_TIMEOUT) --coverage \
 	  | tee build/cov/regress.log
 	python3 scripts/coverage.py
 

@@ -35,8 +35,12 @@ def run_group(command, timeout, out=None, cwd=None, env=None):
                                    text=True, start_new_session=True)
         LIVE[process.pid] = process
     timed_out = threading.Event()
+    killed_cpu = [0.0]
 
+    # The killed processes are never waited for, so their CPU time is read before
+    # the kill or the time-out would hide the cost of the whole group
     def expire():
+        killed_cpu[0] = group_cpu(process.pid)
         timed_out.set()
         kill_group(process)
 
@@ -53,7 +57,7 @@ def run_group(command, timeout, out=None, cwd=None, env=None):
         with LIVE_LOCK:
             LIVE.pop(process.pid, None)
     wall = time.monotonic() - started
-    cpu = usage.ru_utime + usage.ru_stime
+    cpu = max(usage.ru_utime + usage.ru_stime, killed_cpu[0])
     with TOTAL_LOCK:
         TOTAL["commands"] += 1
         TOTAL["cpu"] += cpu
@@ -68,6 +72,22 @@ def run_group(command, timeout, out=None, cwd=None, env=None):
     if timed_out.is_set():
         return None, "", "", (wall, cpu)
     return process.returncode, output, errors, (wall, cpu)
+
+
+def group_cpu(group):
+    """CPU seconds of the live processes of a group and of the children they reaped."""
+    ticks = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as stat:
+                fields = stat.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            ticks += sum(int(field) for field in fields[11:15])
+    return ticks / os.sysconf("SC_CLK_TCK")
 
 
 def kill_group(process):
