@@ -88,7 +88,7 @@ def compile_bench(name, build, files, top, jobs):
     share_runtime(mdir, keep=False)
     make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs), top]
     with log.open("a") as out:
-        status, _, _, more = run_group(make, compile_timeout, out)
+        status, _, _, more = run_group(make, max(1, compile_timeout - seconds[0]), out)
     seconds = (seconds[0] + more[0], seconds[1] + more[1])
     if status is None:
         return None, "compile time-out", seconds
