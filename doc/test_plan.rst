@@ -1116,6 +1116,57 @@ test, so CI runs it in place of ``make test``. The cost of coverage in CI
 is then the instrumentation overhead of the build and the runs, not a second
 regression.
 
+``.ci/run`` runs the steps of ``make ci`` one at a time and prints the wall
+and CPU time of each. ``scripts/regress.py`` and ``scripts/mutants.py``
+print the wall and CPU time of every build, run and proof and a total at the
+end. The CPU time is that of the command's whole process group. For a group
+killed on its time-out it is read from the live processes before the kill.
+
+Within one regression the Verilator runtime is compiled once and copied into
+the later benches, which takes about 22 CPU-seconds off every bench build
+(the instrumented fifo bench went from 30.6 to 8.3 CPU-seconds). The
+unmutated builds of ``make mutants`` share their runtime in the same way. A
+top-level mutant runs with the plusargs of its line in ``dv/top/tests.list``.
+``ring_pair`` passes after 19,994 cycles and has a cycle budget of 100,000,
+so M24 meets the watchdog at 100,000 cycles instead of 400,000 (11.3
+CPU-seconds for the run). The M24 pair of top-level builds, unmutated and
+mutated, still takes 937 CPU-seconds, because the fault reorders the bench's
+class header and every generated file is compiled again. No unit test of the
+rayq bench kills M24 (seeds 1 to 3), so M24 stays on ``top/ring_pair``.
+
+The compile time-out of the instrumented builds is 3,600 s. On the loaded
+host the former limit of 1,800 s stopped both instrumented top-level builds
+and both bcache builds on main, and both top-level builds on this tree. Each
+of the 148 failures of that ``make coverage`` run on main was such a
+time-out.
+
+Compiling the mutant builds at ``-O0`` was measured and rejected. It cut the
+compile time of a large generated file of the bcache bench from 12.8 to 4.8
+CPU-seconds, but the cone bench's seed 1 then ran in 38.3 CPU-seconds
+instead of 5.4.
+
+The following table gives the steps of ``.ci/run``, each timed on a clean
+clone with an empty ``HOME`` on the shared eight-core host at a load average
+of about 30. The main figures were taken with ``JOBS=8``, those of this tree
+with ``JOBS=4``. CPU is user and system time.
+
+=========== =================== =================== ================================
+Step        Main wall / CPU     Tree wall / CPU     Result
+=========== =================== =================== ================================
+lint        33 s / 34 s         76 s / 38 s         Passed
+elab        48 s / 48 s         92 s / 48 s         Passed
+coverage    2,495 s / 1,352 s   stopped at 2,307 s  Failed on the compile time-out,
+                                                    CPU of the killed builds not
+                                                    counted
+formal      785 s / 421 s       859 s / 397 s       Passed, 7 proofs
+mutants     not finished        not run             Not measured as a whole
+=========== =================== =================== ================================
+
+The last complete mutant run took 82.5 CPU-minutes (section 12.4). The M24
+pair and the M29 proof (482 CPU-seconds) are its largest items after the
+bcache mutants. No complete coverage run was measured on this host, so the
+two-core time of the whole of CI is not yet known.
+
 12 Mutation check
 =================
 
