@@ -206,7 +206,7 @@ def build(tree, test, reference=None):
     verilate = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--no-skip-identical",
         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-        "-CFLAGS", "-O1", "-j", "1", "--output-groups", "0",
+        "-j", "1", "--output-groups", "0",
         "--Mdir", objects.name, "--top-module", top, "-o", top,
         "-f", "rtl/chf_full.f", "-f", str(files),
     ]
@@ -224,8 +224,9 @@ def build(tree, test, reference=None):
             out.write(f"mutants.py: {kept} generated files equal to {reference}\n")
     else:
         regress.share_runtime(objects, keep=False, shared=WORK / "verilated")
-    status = run_group(["make", "-C", objects.name, "-f", f"V{top}.mk", "-j", "1"], log,
-                       COMPILE_TIMEOUT, cwd=tree, append=True)
+    status = run_group(["make", "-C", objects.name, "-f", f"V{top}.mk", "-j", "1",
+                        "OPT_FAST=-O1", "OPT_GLOBAL=-O1"], log, COMPILE_TIMEOUT, cwd=tree,
+                       append=True)
     if status is None:
         return "compile time-out"
     if status != 0:

@@ -21,10 +21,19 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # The counters make the largest benches' C++ too slow to compile at -O2 in
 # a few large groups, so coverage builds use -O1 and one object per file.
-COVERAGE_CFLAGS = ["-CFLAGS", "-O1", "--output-groups", "0"]
+COVERAGE_CFLAGS = ["--output-groups", "0"]
+
 coverage = False
 compile_timeout = 1800
 runtime_lock = threading.Lock()
+
+
+def optimize():
+    """Make variables that set the level of the run-time code only. The __Slow files
+    run once at start and stay at the compiler's -O0, because the largest of the
+    instrumented top-level bench took over 200 CPU-seconds at -O1 and 15 at -O0."""
+    level = "-O1" if coverage else "-O2"
+    return [f"OPT_FAST={level}", f"OPT_GLOBAL={level}"]
 
 
 def read_list(path, default):
@@ -69,7 +78,7 @@ def compile_bench(name, build, files, top, jobs):
     command = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert",
         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-        *(COVERAGE_CFLAGS if coverage else ["-CFLAGS", "-O2"]), "-j", str(jobs),
+        *(COVERAGE_CFLAGS if coverage else []), "-j", str(jobs),
         "--Mdir", str(mdir), "--top-module", top, "-o", top,
         "-f", str(flist), "-f", str(files),
     ]
@@ -86,7 +95,7 @@ def compile_bench(name, build, files, top, jobs):
     # Every bench of a regression has the same C++ flags, so the runtime is compiled
     # once. The copies must be newer than the make file that Verilator has just written.
     share_runtime(mdir, keep=False)
-    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs), top]
+    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs), *optimize(), top]
     with log.open("a") as out:
         status, _, _, more = run_group(make, max(1, compile_timeout - seconds[0]), out)
     seconds = (seconds[0] + more[0], seconds[1] + more[1])
