@@ -1140,7 +1140,20 @@ and both bcache builds on main, and both top-level builds on this tree. Each
 of the 148 failures of that ``make coverage`` run on main was such a
 time-out.
 
-Compiling the mutant builds at ``-O0`` was measured and rejected. It cut the
+Every bench build sets its optimization level (``-O1`` with coverage,
+``-O2`` without, ``-O1`` for mutants) through ``OPT_FAST`` and ``OPT_GLOBAL``
+only, so the ``__Slow`` files, which run once at start, are compiled at
+``-O0``. The largest ``__Slow`` file of the instrumented top-level bench took
+15 CPU-seconds at ``-O0`` and more than 200 at ``-O1``. With this change the
+instrumented top-level build of the full build took 523 CPU-seconds (198 s
+of wall time with four jobs), where the same build with ``-O1`` throughout
+was stopped at 1,800 s of wall time on the loaded host. On that binary
+``single_job``, ``random``, ``ring_pair``, ``reads_full``, ``err_brick`` and
+``scene`` (``smoke.scene``) pass in 0.3 to 2.7 CPU-seconds each. The figures
+of M24 above were taken before this change.
+
+Compiling the whole of the mutant builds at ``-O0`` was measured and
+rejected. It cut the
 compile time of a large generated file of the bcache bench from 12.8 to 4.8
 CPU-seconds, but the cone bench's seed 1 then ran in 38.3 CPU-seconds
 instead of 5.4.
@@ -1162,10 +1175,14 @@ formal      785 s / 421 s       859 s / 397 s       Passed, 7 proofs
 mutants     not finished        not run             Not measured as a whole
 =========== =================== =================== ================================
 
-The last complete mutant run took 82.5 CPU-minutes (section 12.4). The M24
-pair and the M29 proof (482 CPU-seconds) are its largest items after the
-bcache mutants. No complete coverage run was measured on this host, so the
-two-core time of the whole of CI is not yet known.
+The last complete mutant run took 82.5 CPU-minutes (section 12.4), before
+the changes above. The M24 pair and the M29 proof (482 CPU-seconds) are its
+largest items after the bcache mutants. An instrumented ``stress`` run takes
+87 CPU-seconds (seed 1, 535,437 cycles), so the 16 ``stress`` runs of
+``make coverage`` take about 1,400 CPU-seconds, while the other top-level
+tests measured take under 3 CPU-seconds each. No complete coverage run and
+no complete CI run were measured on this tree, so the two-core time of CI
+is an estimate only.
 
 12 Mutation check
 =================
