@@ -1149,8 +1149,11 @@ instrumented top-level build of the full build took 523 CPU-seconds (198 s
 of wall time with four jobs), where the same build with ``-O1`` throughout
 was stopped at 1,800 s of wall time on the loaded host. On that binary
 ``single_job``, ``random``, ``ring_pair``, ``reads_full``, ``err_brick`` and
-``scene`` (``smoke.scene``) pass in 0.3 to 2.7 CPU-seconds each. The figures
-of M24 above were taken before this change.
+``scene`` (``smoke.scene``) pass in 0.3 to 2.7 CPU-seconds each. The
+stripped build took 531 CPU-seconds, and ``ring_pair`` passes on it after
+19,350 cycles. The two instrumented bcache builds took 835 and 679
+CPU-seconds, and their six runs pass in 348 CPU-seconds. The figures of M24
+above were taken before this change.
 
 Compiling the whole of the mutant builds at ``-O0`` was measured and
 rejected. It cut the
@@ -1182,7 +1185,11 @@ largest items after the bcache mutants. An instrumented ``stress`` run takes
 ``make coverage`` take about 1,400 CPU-seconds, while the other top-level
 tests measured take under 3 CPU-seconds each. No complete coverage run and
 no complete CI run were measured on this tree, so the two-core time of CI
-is an estimate only.
+is an estimate only. From the parts above, the rest of the unit suite at
+about 900 CPU-seconds and the mutant step at its former 82.5 CPU-minutes, CI
+needs about 10,300 CPU-seconds, or about 86 minutes on two cores. The
+``scene`` cases other than ``smoke.scene``, the ``perf`` and ``commit_perf``
+runs and the mutant step with the present flags were not measured.
 
 12 Mutation check
 =================
