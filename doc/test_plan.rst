@@ -1187,7 +1187,7 @@ tests measured take under 3 CPU-seconds each. No complete coverage run and
 no complete CI run were measured on this tree, so the two-core time of CI
 is an estimate only. From the parts above, the rest of the unit suite at
 about 900 CPU-seconds and the mutant step at its former 82.5 CPU-minutes, CI
-needs about 10,300 CPU-seconds, or about 86 minutes on two cores. The
+needs about 10,900 CPU-seconds, or about 91 minutes on two cores. The
 ``scene`` cases other than ``smoke.scene``, the ``perf`` and ``commit_perf``
 runs and the mutant step with the present flags were not measured.
 
