@@ -17,13 +17,18 @@ REGRESS        := python3 scripts/regress.py --jobs $(JOBS) --timeout $(TIMEOUT)
 
 SOAK_TIMEOUT ?= 3600
 
-.PHONY: ci lint test elab formal model perf soak top mutants clean
+.PHONY: ci ci-steps lint test elab formal model perf soak top mutants clean
 
 # ============================================================================
 # CI
 # ============================================================================
 
-ci: lint elab coverage formal mutants
+CI_STEPS := lint elab coverage formal mutants
+
+ci: $(CI_STEPS)
+
+ci-steps:
+	@echo $(CI_STEPS)
 
 # ============================================================================
 # Lint
@@ -64,12 +69,16 @@ soak:
 
 COV_TIMEOUT ?= 1200
 
+# The instrumented top-level build took over 1,800 s of wall time on a loaded host
+COV_COMPILE_TIMEOUT ?= 3600
+
 .PHONY: coverage
 
 coverage:
 	rm -rf build/cov/log
 	@mkdir -p build/cov
-	set -o pipefail; python3 scripts/regress.py --jobs $(JOBS) --timeout $(COV_TIMEOUT) --coverage \
+	set -o pipefail; python3 scripts/regress.py --jobs $(JOBS) --timeout $(COV_TIMEOUT) \
+	  --compile-timeout $(COV_COMPILE_TIMEOUT) --coverage \
 	  | tee build/cov/regress.log
 	python3 scripts/coverage.py
 
@@ -86,7 +95,7 @@ elab-%:
 # Formal
 # ============================================================================
 
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(shell j=$(JOBS); echo $$((j < 4 ? j : 4)))
 
 formal:
 	JOBS=$(FORMAL_JOBS) scripts/formal.sh

@@ -6,10 +6,13 @@
 import argparse
 import concurrent.futures
 import os
+import shutil
 import sys
+import threading
+import time
 from pathlib import Path
 
-from process_group import kill_on_signals, run_group
+from process_group import TOTAL, cost, kill_on_signals, run_group
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path("build")
@@ -18,9 +21,19 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # The counters make the largest benches' C++ too slow to compile at -O2 in
 # a few large groups, so coverage builds use -O1 and one object per file.
-COVERAGE_CFLAGS = ["-CFLAGS", "-O1", "--output-groups", "0"]
+COVERAGE_CFLAGS = ["--output-groups", "0"]
+
 coverage = False
 compile_timeout = 1800
+runtime_lock = threading.Lock()
+
+
+def optimize():
+    """Make variables that set the level of the run-time code only. The __Slow files
+    run once at start and stay at the compiler's -O0, because the largest of the
+    instrumented top-level bench took over 200 CPU-seconds at -O1 and 15 at -O0."""
+    level = "-O1" if coverage else "-O2"
+    return [f"OPT_FAST={level}", f"OPT_GLOBAL={level}"]
 
 
 def read_list(path, default):
@@ -31,9 +44,24 @@ def read_list(path, default):
     return lines or default
 
 
+def share_runtime(mdir, keep, shared=None):
+    """Copies the objects of the Verilator runtime between benches built with one set of
+    C++ flags."""
+    shared = shared or BUILD / "sim" / "verilated"
+    with runtime_lock:
+        if keep:
+            if not any(shared.glob("verilated*.o")):
+                shared.mkdir(parents=True, exist_ok=True)
+                for path in mdir.glob("verilated*.[od]"):
+                    shutil.copy2(path, shared / path.name)
+        else:
+            for path in shared.glob("verilated*.[od]"):
+                shutil.copy(path, mdir / path.name)
+
+
 def compile_bench(name, build, files, top, jobs):
     if build == "script":
-        return "script", None
+        return "script", None, (0.0, 0.0)
     mdir = BUILD / "sim" / name / build
     log = BUILD / "log" / name / build / "compile.log"
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -41,31 +69,59 @@ def compile_bench(name, build, files, top, jobs):
     flist = Path("rtl") / f"chf_{build}.f"
     if not flist.is_file():
         log.write_text(f"{flist} is missing\n")
-        return None, f"{flist} is missing"
+        return None, f"{flist} is missing", (0.0, 0.0)
     if not files.is_file():
         log.write_text(f"{files} is missing\n")
-        return None, f"{files} is missing"
+        return None, f"{files} is missing", (0.0, 0.0)
 
     # Lint-class warnings are not fatal here because lint owns them
     command = [
-        "verilator", "--binary", "--timing", "--assert",
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert",
         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-        *(COVERAGE_CFLAGS if coverage else ["-CFLAGS", "-O2"]), "-j", str(jobs),
+        *(COVERAGE_CFLAGS if coverage else []), "-j", str(jobs),
         "--Mdir", str(mdir), "--top-module", top, "-o", top,
         "-f", str(flist), "-f", str(files),
     ]
     if coverage:
         command += COVERAGE_FLAGS
+
     with log.open("w") as out:
-        status, _, _ = run_group(command, compile_timeout, out)
+        status, _, _, seconds = run_group(command, compile_timeout, out)
     if status is None:
-        return None, "compile time-out"
+        return None, "verilator time-out", seconds
     if status != 0:
-        return None, f"compile failed, see {log}"
-    return mdir / top, None
+        return None, f"verilator failed, see {log}", seconds
+
+    # Every bench of a regression has the same C++ flags, so the runtime is compiled
+    # once. The copies must be newer than the make file that Verilator has just written.
+    share_runtime(mdir, keep=False)
+    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs), *optimize(), top]
+    with log.open("a") as out:
+        status, _, _, more = run_group(make, max(1, compile_timeout - seconds[0]), out)
+    seconds = (seconds[0] + more[0], seconds[1] + more[1])
+    if status is None:
+        return None, "compile time-out", seconds
+    if status != 0:
+        return None, f"compile failed, see {log}", seconds
+    share_runtime(mdir, keep=True)
+    return mdir / top, None, seconds
 
 
 def run_bench(binary, seed, plusargs, log, timeout, post=None):
+    """The reason the run failed, or None, and its wall and CPU seconds."""
+    spent = [0.0, 0.0]
+
+    def group(command, out=None):
+        status, output, errors, seconds = run_group(command, timeout, out)
+        spent[0] += seconds[0]
+        spent[1] += seconds[1]
+        return status, output, errors
+
+    problem = check_run(binary, seed, plusargs, log, timeout, post, group)
+    return problem, tuple(spent)
+
+
+def check_run(binary, seed, plusargs, log, timeout, post, group):
     log.parent.mkdir(parents=True, exist_ok=True)
     if binary == "script":
         command = ["bash", *plusargs]
@@ -77,7 +133,7 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
         if coverage:
             command.append(f"+verilator+coverage+file+{log.with_suffix('.dat')}")
     with log.open("w") as out:
-        status, _, _ = run_group(command, timeout, out)
+        status, _, _ = group(command, out)
     if status is None:
         return f"time-out after {timeout} s"
     lines = log.read_text(errors="replace").splitlines()
@@ -90,7 +146,7 @@ def run_bench(binary, seed, plusargs, log, timeout, post=None):
         return "no TEST PASSED line"
     if post:
         # A check that reads the run's output files, such as a result dump
-        status, output, errors = run_group(["bash", "-c", post], timeout)
+        status, output, errors = group(["bash", "-c", post])
         if status is None:
             return "post check time-out"
         with log.open("a") as out:
@@ -164,7 +220,12 @@ def execute(plan, jobs, timeout):
     passed = 0
     failed = 0
     known_failed = 0
+
+    # The runtime objects are kept for one regression only, so that a new Verilator
+    # never links objects of the old one
+    shutil.rmtree(BUILD / "sim" / "verilated", ignore_errors=True)
     known = known_failures()
+    spent = {"build": [0, 0.0], "run": [0, 0.0]}
     compile_jobs = max(1, min(len(plan), jobs // 2))
 
     # The top-level benches are the longest builds, so they start first, and
@@ -182,8 +243,11 @@ def execute(plan, jobs, timeout):
         for future in concurrent.futures.as_completed(builds):
             index = builds[future]
             name, build, files, top, runs = plan[index]
-            binary, problem = future.result()
-            print(f"BUILD {name} {build}", flush=True)
+            binary, problem, seconds = future.result()
+            if build != "script":
+                spent["build"][0] += 1
+                spent["build"][1] += seconds[1]
+            print(f"BUILD {name} {build} {cost(seconds)}", flush=True)
             for seed, plusargs, log, post in runs:
                 test = plusargs[0].split("=", 1)[1] if plusargs and plusargs[0].startswith("+test=") else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
@@ -196,20 +260,26 @@ def execute(plan, jobs, timeout):
                                                                        post),
                                            None, reason))
         for label, log, future, problem, reason in [run for runs in results for run in runs]:
+            seconds = (0.0, 0.0)
             if future is not None:
-                problem = future.result()
+                problem, seconds = future.result()
+                spent["run"][0] += 1
+                spent["run"][1] += seconds[1]
             if problem is None:
                 passed += 1
                 note = " (listed as a known failure, now passes)" if reason else ""
-                print(f"PASS {label}{note}")
+                print(f"PASS {label}{note} [{cost(seconds)}]")
             elif reason is not None:
                 known_failed += 1
-                print(f"KNOWN {label}: {problem} ({log}); known issue: {reason}")
+                print(f"KNOWN {label}: {problem} ({log}); known issue: {reason} "
+                      f"[{cost(seconds)}]")
             else:
                 failed += 1
-                print(f"FAIL {label}: {problem} ({log})")
+                print(f"FAIL {label}: {problem} ({log}) [{cost(seconds)}]")
     if known_failed:
         print(f"{known_failed} known failures, each listed in dv/known_failures.list")
+    for kind, (count, cpu) in spent.items():
+        print(f"TIME {kind}s {count}, cpu {cpu:.1f} s")
     return passed, failed
 
 
@@ -236,6 +306,7 @@ def main():
         BUILD = Path("build") / "cov"
         coverage = True
 
+    started = time.monotonic()
     extra = args.plusargs.split()
     missing = 0
     if args.unit:
@@ -262,6 +333,8 @@ def main():
 
     passed, failed = execute(plan, args.jobs, args.timeout)
     failed += missing
+    print(f"TIME total wall {time.monotonic() - started:.1f} s, cpu {TOTAL['cpu']:.1f} s "
+          f"with {args.jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or passed == 0 else 0
 
