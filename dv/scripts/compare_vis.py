@@ -138,6 +138,8 @@ def main():
     parser.add_argument("scene")
     parser.add_argument("dump")
     parser.add_argument("--stripped", action="store_true", help="build without smooth blending")
+    parser.add_argument("--directed", action="store_true",
+                        help="a directed case, whose figure is not the visibility target's")
     parser.add_argument("--also", action="append", default=[], metavar="SCENE",
                         help="scene whose expect lines join the total, checked by its own run")
     args = parser.parse_args()
@@ -205,8 +207,12 @@ def main():
         print(f"VISIBILITY total: {total_within} of {total_measured} rays within "
               f"{VIS_TOLERANCE} LSB, {fraction:.4f}")
     print(f"METRIC visibility_within_2lsb {fraction:.4f}")
-    print(f"TARGET visibility_within_2lsb {fraction:.4f} {VIS_TARGET} {verdict}")
-    if verdict == "MISSED":
+
+    # A directed case aims its rays at one feature, so its figure is printed
+    # but is not the target's, which is taken over the general scenes
+    if not args.directed:
+        print(f"TARGET visibility_within_2lsb {fraction:.4f} {VIS_TARGET} {verdict}")
+    if verdict == "MISSED" and not args.directed:
         failures.append(f"visibility {fraction:.4f} within {VIS_TOLERANCE} LSB, "
                         f"below {VIS_TARGET}")
 
