@@ -17,7 +17,7 @@ REGRESS        := python3 scripts/regress.py --jobs $(JOBS) --timeout $(TIMEOUT)
 
 SOAK_TIMEOUT ?= 3600
 
-.PHONY: ci ci-steps lint test elab formal model perf soak top mutants clean
+.PHONY: ci lint test elab formal model perf soak top mutants clean
 
 # ============================================================================
 # CI
@@ -25,10 +25,12 @@ SOAK_TIMEOUT ?= 3600
 
 CI_STEPS := lint elab coverage formal mutants
 
-ci: $(CI_STEPS)
-
-ci-steps:
-	@echo $(CI_STEPS)
+# Each step runs on its own, so that the log gives the cost of each
+ci:
+	@set -e; for step in $(CI_STEPS); do \
+	  TIMEFORMAT="ci: step $$step wall %R s, user %U s, sys %S s"; \
+	  time $(MAKE) --no-print-directory $$step; \
+	done
 
 # ============================================================================
 # Lint
