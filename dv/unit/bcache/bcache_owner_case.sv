@@ -528,6 +528,10 @@ module bcache_owner_case
       end
     end
 
+    // The inputs of the last cycle stay driven, so the unit is held in reset
+    // from here on
+    rst_n = 1'b0;
+
     $display("case %0d: done by cycle %0d", CASE, cycle);
     errors_o = errors;
     done_o   = 1'b1;
