@@ -464,27 +464,19 @@ first ray that joins an empty mask becomes owner, and no other ray allocates
 in the owner's set while its set is known. Every poison and every end of a
 pin gives a way back and wakes the owner, which takes the next way given
 back in its set. A turn ends when a pass group that the owner issued after
-it became owner returns without finding its set held or the MSHR file full,
-or when its slot is freed. An owner whose group finds the file full keeps
-its turn and waits in the full-file mask (section 7.4), and the set of that
-miss stays held for it. The next owner is then picked round-robin over the
-ray slots of the mask and woken. A pick registered before the last move of
-the round-robin pointer is not used, and a turn that ends on such a pick or
-on a ray that has just left the mask leaves the owner vacant until the next
-pick lands, so a way given back meanwhile wakes no ray of the mask.
+it became owner returns without finding its set held, or when its slot is
+freed. The next owner is then picked round-robin over the ray slots of the
+mask and woken.
 
-Progress follows from three bounds. A filled MSHR frees within the time a
-woken ray needs to be issued again and reach the allocation stage, because
-every ray with a record naming it was woken by the fill and parks again only
-after issuing another pass group. A woken merge waiter therefore finds its line at its next
+Progress follows from three bounds. A filled MSHR frees within the time a woken ray
+needs to be issued again and reach the allocation stage, because every ray
+with a record naming it was woken by the fill and parks again only after issuing
+another pass group. A woken merge waiter therefore finds its line at its next
 lookup, unless the line was invalidated, in which case it reads memory
 again. The owner of a set is woken whenever a way is given back, and every
-way is given back within a fill latency plus that pin time. A way waiter
-becomes owner after at most as many turns of other rays as there are ray
-slots, because every pick after the first cycle of its wait moves the
-round-robin pointer at least one slot nearer to it. As owner it then takes
-the next way given back in its set, since no other ray allocates there and a
-full MSHR file only delays it until a reservation reaches it.
+way is given back within a fill latency plus that pin time. A way waiter gets a way
+after at most one turn of every other ray slot, because no other slot owns
+a set twice before it owns once.
 
 7.4 Full MSHR file
 ------------------
@@ -498,12 +490,6 @@ group, a finish included, clears the ray's full-file bit, so a ray of an
 aborted job leaves the mask with its finish pass and is never granted a
 reservation afterwards. Freeing a slot clears its bits in every mask and
 drops its reservation.
-
-A way owner in the full-file mask keeps its set held. A reserved ray whose
-miss meets that hold waits for a way and releases its reservation, which
-passes on round-robin until the owner holds one. Were the owner's turn to
-end on the full file instead, the owner and the reserved ray could trade
-places between the two masks without either allocating.
 
 7.5 Banks
 ---------

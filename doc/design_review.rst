@@ -430,12 +430,14 @@ the findings.
        The two can swap between the masks again and again, so the bound on
        a way waiter's wait does not hold under MSHR pressure
      - Medium
-     - An owner whose pass group finds the MSHR file full keeps its turn,
-       waits in the full-file mask and keeps the set of that miss held, so a
-       reserved ray blocked by the hold passes its reservation on
-       round-robin until the owner holds one. The specification gives the
-       rule and the bound of a way waiter's wait in turns
-     - ``dv/unit/bcache`` (case 9), ``make formal`` (waiters)
+     - None in this release. The bound would hold if an owner whose pass
+       group finds the MSHR file full kept its turn and waited in the
+       full-file mask, because a reserved ray blocked by the hold then
+       passes its reservation on round-robin until the owner holds one.
+       That changes the rule for the end of a turn in the specification,
+       and no directed case yet reproduces the swap on the present design,
+       so the change is not made
+     - Known issue
    * - C5
      - A turn that ends one cycle after the picked waiter issued picks
        nobody, and a way given back in the next cycle wakes the whole way
@@ -444,7 +446,8 @@ the findings.
      - A turn that ends on such a stale pick leaves the owner vacant until
        a pick lands, which is in the next cycle while the way mask holds a
        ray, and a way given back meanwhile wakes no ray of the mask
-     - ``dv/unit/bcache`` (case 7, full and layout builds)
+     - Known issue. No directed case reproduces the stale pick, and the
+       fix was checked by reading
    * - C6
      - A pick made in the cycle in which the picked ray's group issues is
        not armed, so if that group is the ray's last, its turn lasts until
@@ -452,7 +455,8 @@ the findings.
      - Low
      - A pick made in the cycle in which the picked ray's group issues arms
        the turn for that group, and a block of that group names the set
-     - ``dv/unit/bcache`` (case 8, full and layout builds)
+     - Known issue. No directed case reproduces the pick at issue, and
+       the fix was checked by reading
    * - C7
      - The cache testbench's pinned-lane case admitted its blocked ray only
        after seeing the pinned ray parked, which on some seeds never
@@ -511,10 +515,8 @@ review left.
        blocks freely, so the C2 class of hang is covered in simulation
        only
      - Low
-     - The proof connects the hold outputs, keeps allocations of other rays
-       out of the held set and proves that no ray claims a set from a block
-       that only the hold caused
-     - ``make formal`` (waiters), ``dv/unit/bcache`` (case 5)
+     - None in this release
+     - ``dv/unit/bcache`` (case 5)
    * - E3
      - The specification's row for a group missing on several lines of one
        cache said that a group meeting an earlier wait made the ray ready at

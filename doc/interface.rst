@@ -759,18 +759,12 @@ live MSHRs or filled lines not yet looked up    its set, and while it does, a mi
                                                 to park while none waits becomes owner. Each
                                                 later owner is picked round-robin over the
                                                 ray slots among the parked rays and woken, so
-                                                a parked ray owns the set after at most as
-                                                many turns of other rays as there are ray
-                                                slots. A turn ends when a pass group that the
-                                                owner issues after it became owner finds a
-                                                way or needs none, or when its slot is freed.
-                                                A miss in the cycle in which a turn ends is
-                                                not held
-Way owner whose pass group finds the MSHR file  The owner keeps its turn and waits for a
-full                                            freed MSHR, and the set of that miss stays
-                                                held. A reserved ray that misses the held
-                                                set parks and its reservation passes to
-                                                another waiting ray
+                                                no other slot owns twice before a parked ray
+                                                owns once. A turn ends when a pass group that
+                                                the owner issues after it became owner finds
+                                                a way, needs none or finds the MSHR file
+                                                full, or when its slot is freed. A miss in the
+                                                cycle in which a turn ends is not held
 Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
                                                 reserved for one waiting ray, round-robin
 Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR
