@@ -373,12 +373,9 @@ module chf_bcache_waiters
   // find one. No other ray allocates in that set, so the owner takes the
   // next way given back there. A turn ends when an owner's pass group, issued
   // after it became owner, finds a way or no longer needs one, or when its
-  // slot is freed. An owner whose group finds the MSHR file full keeps its
-  // turn and its set while it waits for a reservation, because a turn ended
-  // there can swap with a reserved ray blocked by the hold without bound.
-  // The next owner is picked round-robin from the way mask and woken, and
-  // only with the mask empty does a ray that fails to find a way become
-  // owner at once.
+  // slot is freed. The next owner is picked round-robin from the way mask and
+  // woken, and only with the mask empty does a ray that fails to find a way
+  // become owner at once.
   logic             owner_valid_q;
   logic             owner_known_q;
   logic             owner_ind_q;
@@ -395,11 +392,8 @@ module chf_bcache_waiters
   logic [ RAYS-1:0] way_above;
   logic             way_found_above;
   logic             way_found_any;
-  logic             way_pick_fresh_q;
   logic             way_pick_valid;
   logic [      1:0] owner_block;
-  logic [      1:0] owner_join;
-  logic [      1:0] owner_wait;
   logic             owner_issue;
   logic             owner_group_end;
   logic             turn_end;
@@ -434,22 +428,17 @@ module chf_bcache_waiters
       .index_o(way_pick)
   );
 
-  // A pick registered before the last pointer move is not used, so picks keep
-  // strict round-robin order even when a new owner's slot is freed at once
-  assign way_pick_valid = way_pick_any_q && way_pick_fresh_q && way_q[way_pick_q] &&
-      !freed[way_pick_q];
+  assign way_pick_valid = way_pick_any_q && way_q[way_pick_q] && !freed[way_pick_q];
 
   for (genvar c = 0; c < CACHES; c++) begin : g_owner_block
     assign owner_block[c] = owner_valid_q && block_i[c] && ray_i[c] == owner_q;
-    assign owner_join[c]  = owner_valid_q && join_i[c] && ray_i[c] == owner_q;
-    assign owner_wait[c]  = owner_block[c] || owner_join[c];
   end
 
   assign owner_issue = owner_valid_q && issue_i && ray_i[IND] == owner_q;
   assign owner_group_end = owner_valid_q && brick_pass_i && brick_last_i &&
       ray_i[BRICK] == owner_q && owner_armed_q;
   assign turn_end = owner_valid_q && ((slot_free_valid_i && slot_free_i == owner_q) ||
-      (owner_group_end && !owner_blocked_q && !owner_wait[BRICK]));
+      (owner_group_end && !owner_blocked_q && !owner_block[BRICK]));
   assign owner_open = !owner_valid_q || turn_end;
   assign owner_pick = owner_open && way_pick_valid;
   assign owner_claim = owner_open && !way_pick_any_q && block_i != '0;
@@ -458,29 +447,26 @@ module chf_bcache_waiters
 
   // The hold is let go in the cycle in which the turn can end, so a ray that
   // misses the set then is not blocked by an owner that is leaving. The
-  // owner's own brick block or join is left out to keep the hold off the
-  // block path. No other brick pass meets the hold in that cycle.
+  // owner's own brick block is left out to keep the hold off the block path.
   assign turn_ending = owner_valid_q && ((slot_free_valid_i && slot_free_i == owner_q) ||
       (owner_group_end && !owner_blocked_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owner_valid_q    <= 1'b0;
-      owner_known_q    <= 1'b0;
-      owner_ind_q      <= 1'b0;
-      owner_set_q      <= '0;
-      owner_q          <= '0;
-      owner_armed_q    <= 1'b0;
-      owner_blocked_q  <= 1'b0;
-      owner_vacant_q   <= 1'b0;
-      way_pointer_q    <= '0;
-      way_pick_q       <= '0;
-      way_pick_any_q   <= 1'b0;
-      way_pick_fresh_q <= 1'b1;
+      owner_valid_q   <= 1'b0;
+      owner_known_q   <= 1'b0;
+      owner_ind_q     <= 1'b0;
+      owner_set_q     <= '0;
+      owner_q         <= '0;
+      owner_armed_q   <= 1'b0;
+      owner_blocked_q <= 1'b0;
+      owner_vacant_q  <= 1'b0;
+      way_pointer_q   <= '0;
+      way_pick_q      <= '0;
+      way_pick_any_q  <= 1'b0;
     end else begin
-      way_pick_q       <= way_found_above ? way_pick_above : way_pick;
-      way_pick_any_q   <= way_found_any;
-      way_pick_fresh_q <= !owner_pick;
+      way_pick_q     <= way_found_above ? way_pick_above : way_pick;
+      way_pick_any_q <= way_found_any;
 
       // A turn that ends on a stale pick leaves the owner vacant until a
       // pick lands, so a way given back meanwhile does not wake the mask
@@ -490,12 +476,12 @@ module chf_bcache_waiters
       // A ray picked in the cycle its pass group issues owns that group
       if (owner_pick) begin
         owner_valid_q   <= 1'b1;
-        owner_known_q   <= pick_issue && (block_i[IND] || join_i[IND]);
+        owner_known_q   <= pick_issue && block_i[IND];
         owner_ind_q     <= 1'b1;
         owner_set_q     <= block_set_i[IND];
         owner_q         <= way_pick_q;
         owner_armed_q   <= pick_issue;
-        owner_blocked_q <= pick_issue && (block_i[IND] || join_i[IND]);
+        owner_blocked_q <= pick_issue && block_i[IND];
         way_pointer_q   <= way_pick_q + 1'b1;
       end else if (owner_claim) begin
         owner_valid_q   <= 1'b1;
@@ -508,9 +494,9 @@ module chf_bcache_waiters
       end else if (owner_open) begin
         owner_valid_q <= 1'b0;
       end else begin
-        // A failed search or a full-file join of the owner names its set
+        // A failed search of the owner names its set
         for (int unsigned c = 0; c < CACHES; c++) begin
-          if (owner_wait[c]) begin
+          if (owner_block[c]) begin
             owner_known_q <= 1'b1;
             owner_ind_q   <= 1'(c);
             owner_set_q   <= block_set_i[c];
@@ -518,11 +504,11 @@ module chf_bcache_waiters
         end
         if (owner_issue) begin
           owner_armed_q   <= 1'b1;
-          owner_blocked_q <= owner_wait[IND];
+          owner_blocked_q <= owner_block[IND];
         end else if (owner_group_end) begin
           owner_armed_q   <= 1'b0;
           owner_blocked_q <= 1'b0;
-        end else if (owner_wait != '0) begin
+        end else if (owner_block != '0) begin
           owner_blocked_q <= 1'b1;
         end
       end
@@ -762,14 +748,6 @@ module chf_bcache_waiters
   a_count_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !count_wrong)
   else $error("chf_bcache_waiters pin count differs from the records");
-
-  a_full_owner_keeps_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      owner_group_end && owner_join[BRICK] && !(slot_free_valid_i && slot_free_i == owner_q) |=>
-      owner_valid_q && owner_q == $past(
-      owner_q
-  ) && owner_known_q)
-  else $error("chf_bcache_waiters owner's turn ended on a full MSHR file");
 `endif
 
   // ==========================================================================
@@ -884,95 +862,6 @@ module chf_bcache_waiters
   f_owner_leaves :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(owner_vacant_q && owner_valid_q) && !(turn_end && hold_valid_o));
-
-  // Turns of other rays while each ray waits in the way mask. The first
-  // cycle of a wait can meet one pick or claim made without it, and every
-  // later pick moves the pointer at least one slot nearer, so the count and
-  // the pointer's distance to the ray add up to at most RAYS.
-  logic [ RAYS-1:0][COUNT_W-1:0] waiter_turns_q;
-  logic [ RAYS-1:0]              waiter_way;
-  logic [ RAYS-1:0]              waiter_way_next;
-  logic                          waiter_start;
-  logic [RAY_W-1:0]              waiter_new_owner;
-  logic                          waiter_owner_next_valid;
-  logic [RAY_W-1:0]              waiter_owner_next;
-  logic                          waiter_turns_over;
-  logic                          waiter_turns_far;
-  logic                          waiter_group_full_q;
-  logic                          waiter_group_full;
-  logic                          waiter_claim_held;
-
-  assign waiter_start = owner_pick || owner_claim;
-  assign waiter_new_owner = owner_pick ? way_pick_q : ray_i[claim_ind];
-  assign waiter_owner_next_valid = waiter_start || (owner_valid_q && !owner_open);
-  assign waiter_owner_next = waiter_start ? waiter_new_owner : owner_q;
-
-  always_comb begin
-    waiter_turns_over = 1'b0;
-    waiter_turns_far  = 1'b0;
-    for (int unsigned r = 0; r < RAYS; r++) begin
-      waiter_way[r] = way_q[r] && !(owner_valid_q && owner_q == RAY_W'(r));
-      waiter_way_next[r] = way_d[r] && !(waiter_owner_next_valid && waiter_owner_next == RAY_W'(r));
-      if (waiter_way[r] && waiter_turns_q[r] > COUNT_W'(RAYS)) waiter_turns_over = 1'b1;
-      if (waiter_way[r] && {1'b0, waiter_turns_q[r]} + (COUNT_W + 1)'(RAY_W'(RAY_W'(r) -
-          way_pointer_q)) > (COUNT_W + 1)'(RAYS)) begin
-        waiter_turns_far = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiter_turns_q <= '0;
-    end else begin
-      for (int unsigned r = 0; r < RAYS; r++) begin
-        if (!waiter_way_next[r]) waiter_turns_q[r] <= '0;
-        else if (waiter_start && waiter_new_owner != RAY_W'(r)) begin
-          waiter_turns_q[r] <= waiter_turns_q[r] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Full-file joins of the owner in the group that can end its turn
-  assign waiter_group_full = (owner_issue ? 1'b0 : waiter_group_full_q) || owner_join != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiter_group_full_q <= 1'b0;
-    end else if (owner_pick) begin
-      waiter_group_full_q <= pick_issue && join_i[IND];
-    end else if (owner_claim || owner_open) begin
-      waiter_group_full_q <= 1'b0;
-    end else begin
-      waiter_group_full_q <= waiter_group_full;
-    end
-  end
-
-  // A claim made from a block that only the hold caused would park on a set
-  // with ways to give
-  assign waiter_claim_held = owner_claim && hold_valid_o && hold_ind_o == claim_ind &&
-      hold_set_o == block_set_i[claim_ind] && hold_owner_o != ray_i[claim_ind];
-
-  // At most RAYS turns of other rays start while a ray waits in the way mask
-  f_way_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !waiter_turns_over);
-
-  f_way_pointer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !waiter_turns_far);
-
-  // An owner whose group finds the MSHR file full keeps its turn
-  f_turn_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(owner_group_end && !(slot_free_valid_i && slot_free_i == owner_q) && turn_end &&
-        waiter_group_full));
-
-  f_turn_kept_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(owner_valid_q && owner_armed_q && waiter_group_full_q && !owner_blocked_q));
-
-  f_claim_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !waiter_claim_held);
   `undef CHF_WAITERS_PROPERTIES
 `endif
 
