@@ -446,8 +446,7 @@ the findings.
      - A turn that ends on such a stale pick leaves the owner vacant until
        a pick lands, which is in the next cycle while the way mask holds a
        ray, and a way given back meanwhile wakes no ray of the mask
-     - Known issue. No directed case reproduces the stale pick, and the
-       fix was checked by reading
+     - ``dv/unit/bcache`` (case 7)
    * - C6
      - A pick made in the cycle in which the picked ray's group issues is
        not armed, so if that group is the ray's last, its turn lasts until
@@ -455,8 +454,7 @@ the findings.
      - Low
      - A pick made in the cycle in which the picked ray's group issues arms
        the turn for that group, and a block of that group names the set
-     - Known issue. No directed case reproduces the pick at issue, and
-       the fix was checked by reading
+     - ``dv/unit/bcache`` (case 8)
    * - C7
      - The cache testbench's pinned-lane case admitted its blocked ray only
        after seeing the pinned ray parked, which on some seeds never

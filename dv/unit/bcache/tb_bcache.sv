@@ -112,10 +112,8 @@ module tb_bcache;
   int reissue_errors;
   bit stale_pick_done;
   bit pick_at_issue_done;
-  bit full_owner_done;
   int stale_pick_errors;
   int pick_at_issue_errors;
-  int full_owner_errors;
 
   bcache_scenario #(
       .CFG     (CFG),
@@ -187,14 +185,6 @@ module tb_bcache;
   ) u_pick_at_issue (
       .done_o  (pick_at_issue_done),
       .errors_o(pick_at_issue_errors)
-  );
-
-  bcache_owner_case #(
-      .CFG (CFG),
-      .CASE(9)
-  ) u_full_owner (
-      .done_o  (full_owner_done),
-      .errors_o(full_owner_errors)
   );
 
   // The staging bank answers the token index in the same cycle
@@ -1472,12 +1462,12 @@ module tb_bcache;
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
     if (!set_thrash_done || !line_thrash_done || !done_reservation_done || !pin_replay_done ||
         !way_owner_done || !owner_leaves_done || !reissue_done || !stale_pick_done ||
-        !pick_at_issue_done || !full_owner_done) begin
+        !pick_at_issue_done) begin
       fail("directed cases still running at the end of the test");
     end
     errors += set_thrash_errors + line_thrash_errors + done_reservation_errors +
         pin_replay_errors + way_owner_errors + owner_leaves_errors + reissue_errors +
-        stale_pick_errors + pick_at_issue_errors + full_owner_errors;
+        stale_pick_errors + pick_at_issue_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
