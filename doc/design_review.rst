@@ -436,10 +436,12 @@ the findings.
        group finds the MSHR file full kept its turn and waited in the
        full-file mask, because a reserved ray blocked by the hold then
        passes its reservation on round-robin until the owner holds one.
-       That changes the rule for the end of a turn in the specification,
-       and no directed case yet reproduces the swap on the present design,
-       so the change is not made
-     - Known issue
+       A first build of that rule left a parked ray without a wake-up in
+       the cache testbench, and rows G1 and G2 show that the rule does not
+       bound the wait on its own, so the change is not made
+     - Known issue. ``dv/unit/owner`` drives the swap at the waiter ports
+       and fails on the present design, listed in
+       ``dv/known_failures.list``
    * - C5
      - A turn that ends one cycle after the picked waiter issued picks
        nobody, and a way given back in the next cycle wakes the whole way
@@ -525,3 +527,97 @@ review left.
      - The row gives the kept wait and the wake-up by its fill
      - Reading
 
+
+8 Review of the full-file turn rule and the two box floors
+===========================================================
+
+The rule proposed for C4, that a way owner keeps its turn on a full MSHR
+file, and the rule that the two smallest unselected box bounds both enter
+the blend (A4) were reviewed by a reviewer new to both, with the
+requirements and the specification only. The rule for C4 is not in the
+design. G1 and G2 show that it does not bound the wait on its own, and a
+first build of it left a parked ray without a wake-up in the cache
+testbench (seeds 1 and 3). The reviewer worked the cases below by hand and with
+two small scripts, an exact evaluation of sections 6.3 and 6.7 of the
+interface specification and a cycle model of the reservation pick with the
+full build's latencies (about 31 cycles from issue to the brick allocation
+stage and 105 from issue to return):
+
+* the owner's job aborted while the owner is parked in the full-file mask,
+  and while its group is in flight, and the owner's slot freed
+* an invalidate of an MSHR that holds a way of the owned set, or of the MSHR
+  the owner has just allocated, and a fill error in the owned set
+* blend at the step limit, one- and seven-candidate lists with a replayed
+  sample, outside-grid and absent-brick values, a ray starting inside
+  geometry, values near FIX_MAX with R near 2^20, the blend of more than two
+  true distances and the rounding of floor(Z * Z * Q / 2^32)
+
+The following table gives the faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 20 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The owner is woken by every way given back and leaves the full-file
+       mask when it issues, so it is out of the mask for about 31 cycles
+       after each wake-up. Two MSHRs freed about 10 cycles apart while the
+       owner is in flight go to the other full-file waiters, and the
+       round-robin pointer passes the owner's slot. A cycle model of the
+       pick repeated this for 50 rounds, granting 100 MSHRs and none to the
+       owner. The kept turn of C4 alone does not bound the wait
+     - Medium
+     - None in this release. Keep the owner's full-file bit through its own
+       issues, give it the next freed or released MSHR ahead of the
+       round-robin, and stop waking it for ways given back while it waits
+       for an MSHR
+     - Known issue
+   * - G2
+     - A turn ends when a group of the owner returns without finding its
+       set held. An owner whose indirection line was evicted while it was
+       parked allocates for that line, its brick lane stays pending, the
+       group returns and the turn ends without a way taken. Repeated
+       evictions of the line can make the owner lose every turn
+     - Medium
+     - None in this release. End a turn only when a group of the owner
+       takes a way or hits in its known set, finishes, or its slot is freed
+     - Known issue
+   * - G3
+     - No model or proof reaches an owner that meets a full MSHR file. In
+       the formal build, a set with every way held fills both MSHRs, and
+       the message model has one set, so the changed rule of C4 could not
+       be checked
+     - Low
+     - None in this release. A message model run with two sets, one way,
+       two MSHRs and four ray slots would reach it
+     - Known issue. ``dv/unit/owner`` drives the swap of C4 at the waiter
+       ports
+   * - G4
+     - With two box floors in the blend, R = 4.0, Q = 1/16, margins of 0.5
+       and a first position between two abutting boxes with both bounds
+       near 0.6, D = -0.4 and the ray finishes with status SHADOW in open
+       space. The true blended distance there is 3.02
+     - Medium
+     - The interface specification (section 4.6) requires the margin of
+       every instance of a blending epoch to be at least
+       floor(R * R * Q / 2^32) + floor(E * TMAX / 2^16)
+     - Specification rule. The reference model does not flag an epoch
+       that breaks it (known issue)
+   * - G5
+     - The blend is nondecreasing in m1 only while (2R - 1) * Q < 2^32.
+       With R = 64 and Q = 67,373,072, the blend of (999, 1000) is 937 and
+       that of (1000, 1000) is 936
+     - Low
+     - The interface specification (section 6.7) gives the limit on Q,
+       which the raw value of q = 1/(4r) meets
+     - Specification rule
+
+Every other case of the list above was worked without a fault. The
+reviewer notes that the design document's rule that the first ray joining
+an empty way mask becomes owner must be read as applying while no turn
+runs, because an owner in flight is outside the way mask.
