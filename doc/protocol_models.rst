@@ -539,8 +539,10 @@ the counterexample of section 6 that forced it.
        the hold blocks releases its reservation, which rule 9 passes on
        round-robin until the owner holds one, and the owner then takes the
        next way given back. Under the earlier rule that group ended the
-       turn, and two rays can swap between the masks (section 6.6).
-     - C4, decided
+       turn, and two rays can swap between the masks (section 6.6). The
+       design still ends the turn on a full file, because this rule alone
+       does not bound the wait (design review, rows G1 and G2)
+     - C4, modelled, not in the design
 
 6 Counterexamples
 =================
@@ -645,7 +647,7 @@ checks that the joining ray is reserved the freed MSHR.
 Message model with one way and the earlier turn rule, assertion "way waiter
 passed over by a second turn of a ray", 36 steps. The fault is in the
 present RTL, whose turn end in chf_bcache_waiters does not look at a join of
-the full-file mask, and is fixed by rule 27. W is the only way of the set.
+the full-file mask, and rule 27 removes it from the model. W is the only way of the set.
 
 1. B misses s1 and allocates M1 on W. A misses s0, finds W held and becomes
    the set's owner.
