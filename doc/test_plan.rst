@@ -395,6 +395,22 @@ commit_full  Every general ray slot is busy with a 1,000-ray job that still admi
              COMMIT
 ============ ==============================================================================
 
+``blend_fillet`` places two spheres 6 world units apart with a margin of 0.16
+under a blend radius of 1.5 and sends 32 rays down the gap between them,
+where both candidates are unselected and their box bounds are within the
+blend radius of each other. Besides the scoreboard's check of every result,
+the test predicts every ray again with one box floor and requires, in the
+full build, that some result differs and that some ray ends in SHADOW only
+under the two-floor rule. In the stripped build no result may differ.
+
+The unit bench ``dv/unit/owner`` drives chf_bcache_waiters at its ports
+(case 9 of ``bcache_owner_case``): an owner whose pass group finds the MSHR
+file full, against a reserved ray that the owner's hold blocks. It fails
+when the owner loses its turn on the held set before it allocates there,
+which the present design does (design review, C4), and it is listed in
+``dv/known_failures.list``. Cases 7 and 8 of the same module run in the
+cache bench and check the stale pick of C5 and the pick at issue of C6.
+
 3.6 Scene-change stress
 -----------------------
 
@@ -666,10 +682,7 @@ units instead of moving them by up to 0.2 either way.
 with a margin of 0.04, so that a ray 0.05 to 0.1 above their tops lies in the
 fillet between them while neither candidate is selected. Its expect lines
 take the two smallest box bounds of the unselected candidates (F1 and F2)
-into the blend, and the baker computes them by that rule itself, because the
-models still take one box floor. The case therefore fails in the full build
-until the unit and both models follow the two-floor rule, and it is listed in
-``dv/known_failures.list``. Without blending both rules give the same
+into the blend, as the models do. Without blending both rules give the same
 distance, so the stripped build passes.
 
 ``dv/scripts/compare_vis.py`` checks a dump against the integer model bit for
@@ -845,9 +858,9 @@ Section 11 gives the coverage status.
 
 The tests of sections 3.5 and 3.6 pass on both builds in ``make test``,
 among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
-``retire_order``, ``commit_full`` and every seed of ``stress``. Test
-``scene`` on ``fillet.scene`` (seed 9) fails in the full build until the
-two-floor rule lands, and it is the one known failure (section 6).
+``retire_order``, ``commit_full`` and every seed of ``stress``. The one
+known failure is the unit bench ``dv/unit/owner`` (section 3.5), which
+fails on the turn end of design review row C4.
 
 10 Formal proofs
 ================

@@ -136,28 +136,37 @@ Each line is a missed target, a check not yet run, or a known weakness.
   ahead. A job further back in the ring waits until it is fetched. A look-ahead
   of the epoch field alone is not enough, because the job also needs a job
   slot, and all four are held by older jobs that complete in ring order.
-- With smooth blending, unselected candidates enter the blend as one box
-  floor, so two unselected instances within the blend radius of each other
-  give a step distance above the true blended one, and a ray can pass
-  through the fillet between them.
+- The margin rule of a blending epoch (interface specification, section
+  4.6) is not checked by the reference model, the scene builder or the
+  baker. `blend_fillet` and `fillet.scene` break it on purpose, because
+  their margins are below the blend's largest reduction, and the random
+  tests' default blend radius of 0.25 is not checked against it.
 - Under a full MSHR file the bound on a way waiter's wait does not hold
-  (design review, C4). No directed case reproduces it yet. The fixes of C5
-  and C6 (design review, section 7) have no directed case either and were
-  checked by reading, and the Murphi models do not include the fixes of C2,
-  C3, C5 and C6.
+  (design review, C4). `dv/unit/owner` drives the swap at the waiter ports
+  and fails on the present design, so it is listed in
+  `dv/known_failures.list`. The fix that the review of the plan gave (an
+  owner keeps its turn on a full file) was built and left a parked ray
+  without a wake-up in the cache testbench, and the later review shows that
+  it does not bound the wait on its own (design review, G1 and G2). The
+  Murphi message model has that rule (rule 27) and passes with it, and fails
+  its bounded-wait check with the design's rule. No model or proof reaches
+  an owner that meets a full MSHR file at the design's sizes (G3). The
+  fixes of C5 and C6 are covered by cases 7 and 8 of `dv/unit/bcache`,
+  which drive chf_bcache_waiters at its ports and fail with each fix
+  removed. The waiters proof still leaves the hold outputs open (E2).
+- A turn of a way owner ends on a pass group that allocates for another
+  line, such as its indirection line evicted while it was parked, so
+  repeated evictions can make an owner lose every turn (design review, G2).
 - The set hold (`hold_valid_o` of chf_bcache_waiters) is combinational from
   the slot-free input and the brick-stage compare into the MSHR grant path
   (design review, E1). The waiters alone meet 2.5 ns with +958 ps on that
   path, and the whole path is timed only by `make synth`.
 - A lane that will replay for a third sub-bank entry still holds off a fill
   beat on its sub-bank, which costs fill latency (design review, B1).
-- The testbench's scene builder caps an instance's world box at 0.97 of the
-  half grid, and at 0.7 of that on x and y, so many builder instances have a
-  box that cuts into their geometry, against the specification's rule that
-  the box contains it. The box bound can then read above the true distance.
-  Results are still checked bit for bit. The protocol cases and `set_thrash`
-  place instances whose margin exceeds their grid's clearance on purpose, at
-  the call.
+- The brick grid of `proto_c1` to `proto_c5`, `reserve_done` and
+  `set_thrash` has a margin above its grid's clearance on purpose, named at
+  the call. Every other builder and baked instance box contains the cells of
+  its baked field, checked by the scene builder and by `bake_scene.py`.
 - `make synth` on the full-size design finishes at the default memory limit
   but not in well under an hour. On the tree before the staging bank,
   waiter and scheduler changes it took 101 minutes of wall time and 65
@@ -178,6 +187,12 @@ Each line is a missed target, a check not yet run, or a known weakness.
   was not synthesized again after the hold release. chf_bcache_waiters on
   its own is 41,330 cells with +668 ps (`make synth-unit
   UNIT=chf_bcache_waiters`).
+- The second box floor added flops to chf_box, chf_xform, chf_bcache,
+  chf_trilin and chf_fold of the full build (409, 320, 288, 256 and 64 bits,
+  counted after a Yosys flatten, not by a make target), and none of these
+  units was synthesized again after it.
+- `dv/known_failures.list` names a bench, a build and a test, not a seed, so
+  a listed test is reported as known on every one of its seeds.
 - The per-unit timing figures above were each taken on the unit's branch
   before the final merge. chf_box and chf_xform were not rerun after their
   lane-table stages moved into chf_epoch_tables, nor chf_cone after the
@@ -212,18 +227,16 @@ Each line is a missed target, a check not yet run, or a known weakness.
   each step and not across the cone RAM, the bounded wait of a way waiter is
   not proved, and no cover trace checks the assumptions for vacuity.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
-  4 LSB (96.9%). The two models part at t of about 0.1, with d / (2 d_prev)
-  between 0.32 and 0.49, through a small difference in d, not at the y and h
-  rule's discontinuity.
+  4 LSB. The cause is the 8-bit trilinear weight, whose bound section 7.6
+  of the interface specification gives with this case. A float64 model with
+  the same weights is within 1 LSB on every ray.
 - The directed tests of the protocol model cases (`proto_c1` to `proto_c5`)
   have only been run against the fixed design. The pipeline model is cut
-  down to lanes reading row 0 of one set, and it does not include pinned
-  lines.
-- chf_bcache meets three rules of the protocol models in a delayed form: a
-  freed or released MSHR is reserved for a full-file waiter one to two cycles
-  later from a registered pick (no ray without a reservation may allocate
-  meanwhile), and a pass group issued before a grant can use the
-  reservation. The models were not rerun with that timing.
+  down to lanes reading row 0 of one set, with no reads of other sets at the
+  bank stage, and it has no pinned lines and no way owner. Neither model
+  has the kept record and conflict wake-up of C3, and the message model has
+  the hold release of C2 and the pick at issue of C6 only as orderings of
+  atomic steps.
 - The mutants' split into control and data lines is a pattern match on the
   line, not a review.
 - Verilator 5.052 never counts an arm of an if or case statement whose body
@@ -236,5 +249,3 @@ Each line is a missed target, a check not yet run, or a known weakness.
   a two-core machine. From the CPU time of the mutant
   run alone, a two-core machine needs at least 41 minutes for `make
   mutants`.
-- `make perf` prints a missed target in its log without failing, so the
-  figures above are read from the logs.
