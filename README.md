@@ -90,19 +90,19 @@ NumPy, and for the flow targets OpenROAD with the ASAP7 platform.
 ## Measured results
 
 The figures below were measured in this repository. Each names the target
-that produced it. The step-rate and commit figures of the full build were
-measured on the present RTL.
+that produced it. The step-rate, commit and visibility figures were measured
+on the present RTL and scenes, and a missed target fails its test.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8 | 1.00 (252 rays in flight, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf` |
-| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3% select five or more, steady window | at least 0.8 | 0.940 (251.7 slots occupied, hit rate 1.00, 1.06 passes per step, 0.03 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf` |
-| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.876, 1.015 passes per step, 0.014 replays per step, hit rate 0.992 | `make perf`, test `scene` with `+measure` |
-| Same, layout build (64 rays, 16 KB cache), test `perf` | none for 60 rays in flight | 0.557 (60 rays in flight, hit rate 1.00) | `make perf BUILD=layout` |
+| Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8 | 1.00 (252 rays in flight, hit rate 1.00, 1.00 passes per step); short form 1.00 | `make perf` and `make test`, test `perf` |
+| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3.4% select five or more, steady window | at least 0.8 | 0.933 (hit rate 1.00, 1.07 passes per step, 0.037 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back; short form 0.939 full and 0.935 stripped | `make perf` and `make test`, test `overlap_perf` |
+| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.873, 1.013 passes per step, 0.013 replays per step, hit rate 0.992 | `make perf`, test `scene` with `+measure` |
+| Same, layout build (64 rays, 16 KB cache), test `perf` | none for 60 rays in flight | 0.557 (60 rays in flight, hit rate 1.00), on the tree before the second box floor and the fitted scene boxes | `make perf BUILD=layout` |
 | First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) | `make perf`, test `commit_perf` |
-| Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4) | `make perf`, test `overlap_commit` |
-| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 0.983 under the overlap load (`overlap_commit`) | `make perf` |
-| Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.56% of 4,096 rays (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off); 99.6% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
+| Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4, 251 to 252 slots occupied) on both builds, short form included | `make perf` and `make test`, test `overlap_commit` |
+| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 1.005 under the overlap load (`overlap_commit`); short form 0.997 full and 0.989 stripped | `make perf` and `make test` |
+| Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.73% of 4,096 rays in the full build and 99.71% in the stripped build (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off, 11 and 12 misses printed by the test); 99.75% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
 | Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.1% of all lines and 98.6% of all branches, every cover group bin, cover property and `stress` counter of the test plan reached, 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
