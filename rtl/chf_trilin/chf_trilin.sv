@@ -36,25 +36,26 @@ module chf_trilin
     logic  park;
   } pass_side_t;
 
+  pass_side_t pass_side;
   pass_side_t pass_aligned;
+
+  always_comb begin
+    pass_side.side         = sample_i.side;
+    pass_side.floor        = sample_i.floor;
+    pass_side.floor_second = CFG.smooth_blend ? sample_i.floor_second : FIX_MAX;
+    pass_side.park         = sample_i.park;
+  end
 
   chf_delay #(
       .T      (pass_side_t),
       .LATENCY(LANE_LATENCY)
   ) u_side_delay (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .valid_i(sample_valid_i),
-      .data_i(
-      '{
-          side: sample_i.side,
-          floor: sample_i.floor,
-          floor_second: CFG.smooth_blend ? sample_i.floor_second : FIX_MAX,
-          park: sample_i.park
-      }
-      ),
+      .data_i (pass_side),
       .valid_o(dist_valid_o),
-      .data_o(pass_aligned)
+      .data_o (pass_aligned)
   );
 
   // ==========================================================================
