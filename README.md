@@ -191,6 +191,11 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_trilin and chf_fold of the full build (409, 320, 288, 256 and 64 bits,
   counted after a Yosys flatten, not by a make target), and none of these
   units was synthesized again after it.
+- The `stress` cover point `mshr_full_during_tokens` (every MSHR busy
+  while a commit's copy tokens are in flight) is no longer reached. It was
+  reached twice before the scene boxes were fitted to their cells and the
+  stress brick rewrites were made to move distances outward only, and it is
+  listed in `dv/coverage/known_misses.list`.
 - `dv/known_failures.list` names a bench, a build and a test, not a seed, so
   a listed test is reported as known on every one of its seeds.
 - The per-unit timing figures above were each taken on the unit's branch
