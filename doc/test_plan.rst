@@ -1293,8 +1293,8 @@ the commands below. The pools as drawn are kept beside the table.
 --------
 
 The script copies ``rtl/`` and ``dv/`` under ``build/mutants/<id>``, replaces
-the old text by the new text and builds the killing bench with
-``-CFLAGS -O1``. The old text must match exactly one whole line of its
+the old text by the new text and builds the killing bench with its
+run-time code at ``-O1``. The old text must match exactly one whole line of its
 file, so an edit of that line makes the check fail rather than skip it.
 
 Every bench is first built once on the unmutated sources, and each killing
@@ -1355,7 +1355,7 @@ M24 takes the job slot from the ring index instead of the job counter. The
 two agree in their low bits on every ring of four or more entries, so on the
 tree on which the table was drawn the rayq bench (a ring of 16) passed with
 seeds 1 to 5. ``ring_pair`` was added for it, on a ring of two entries. It passes on the unmutated sources, and
-with M24 it stops on the cycle watchdog at 400,000 cycles.
+with M24 it stops on the cycle watchdog at 100,000 cycles.
 
 M29 changes the default of a structure whose fields are all assigned after
 it. The script proves it equivalent with eqy (``sat`` at depth 5) on
@@ -1376,6 +1376,6 @@ CPU-seconds) before compiling the files it changed.
 Without the reuse and the split compile units, a run on the same tree and
 at the same load passed the 1,800-second compile limit on the unmutated
 bcache bench, whose 78 MB of generated C++ was then compiled as one unit.
-No run has been measured on an unloaded machine, so the time on eight free
-cores and on a two-core machine is not yet shown. From the CPU time, a
-two-core machine needs at least 41 minutes.
+In the CI run given in the README, on eight cores, the mutant step took
+865 s of wall time and 3,426 CPU-seconds, which on two cores needs at least
+29 minutes.
