@@ -275,7 +275,7 @@ The following table gives the findings.
        the pass as ``floor`` and ``floor_second`` and both enter the blend
        (interface specification, sections 6.3 and 6.7)
      - ``dv/unit/box``, ``dv/unit/fold`` (directed steps with two close
-       floors)
+       floors), ``blend_fillet``, ``scene`` on ``fillet.scene``
    * - A5
      - The design document still gave the box bound as the value of an
        outside lane
