@@ -251,7 +251,9 @@ def execute(plan, jobs, timeout):
             for seed, plusargs, log, post in runs:
                 test = plusargs[0].split("=", 1)[1] if plusargs and plusargs[0].startswith("+test=") else "-"
                 label = " ".join([name, build, *plusargs[:1], f"seed {seed}"])
-                reason = known.get((name, build, test)) or known.get((name, "*", test))
+                reason = None
+                for key in (f"{test}:{seed}", test):
+                    reason = reason or known.get((name, build, key)) or known.get((name, "*", key))
                 if binary is None:
                     results[index].append((label, log, None, problem, reason))
                 else:

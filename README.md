@@ -74,8 +74,10 @@ which runs, in this order:
 `make coverage` runs the same tests as `make test`, so CI runs it in place
 of `make test`, which stays the quicker target for a change. A test listed
 in `dv/known_failures.list` is reported as KNOWN with its reason and does
-not fail either target. `make ci` prints the wall and CPU time of each step,
-and the regression and mutant scripts print them for every build and run.
+not fail either target. A line names a bench, a build or `*`, and a test,
+or a test and one seed as `<test>:<seed>`. `make ci` prints the wall and
+CPU time of each step, and the regression and mutant scripts print them for
+every build and run.
 `.ci/run` installs what it needs, checks that the tools are present and runs
 the same command.
 
@@ -209,8 +211,6 @@ Each line is a missed target, a check not yet run, or a known weakness.
   reached twice before the scene boxes were fitted to their cells and the
   stress brick rewrites were made to move distances outward only, and it is
   listed in `dv/coverage/known_misses.list`.
-- `dv/known_failures.list` names a bench, a build and a test, not a seed, so
-  a listed test is reported as known on every one of its seeds.
 - The per-unit timing figures above were each taken on the unit's branch
   before the final merge. chf_box and chf_xform were not rerun after their
   lane-table stages moved into chf_epoch_tables, nor chf_cone after the
