@@ -148,7 +148,35 @@ size, as each job completes. The ring is empty when RING_HEAD equals
 RING_TAIL and no job is in flight. Software must not let the ring fill
 completely, so at most 2^RING_SIZE - 1 jobs are posted and not completed.
 RING_BASE and RING_SIZE may be changed only while STATUS.IDLE is set and
-RING_HEAD equals RING_TAIL. Up to four jobs are fetched ahead of completion.
+RING_HEAD equals RING_TAIL.
+
+A fetched job holds one of four job slots while it admits rays, and one entry
+of the completion table from its descriptor fetch until it completes. A job
+closes when it has admitted its last ray, or when it fails or is aborted
+before that, and its job slot is then free for the next descriptor. Its
+entry stays until the job completes and holds what completion needs (the
+count of results not yet acknowledged, abort, error and status state). The
+following table gives the depth of the completion table.
+
+========= ===================
+Build     Completion entries
+========= ===================
+full      32
+stripped  32
+layout    16
+formal    8
+========= ===================
+
+A descriptor is fetched only while a job slot and a completion entry are both
+free. When every completion entry is held, descriptor fetch waits until the
+oldest job completes, and jobs already fetched are not affected. Every job in
+flight is therefore among the oldest 32 jobs not completed in the full and
+stripped builds.
+
+Status writes are issued in ring order, and the status write of a job can be
+issued before the response to the status write of the job before it. Jobs
+complete in ring order at the responses to their status writes, one per
+response.
 
 Clearing CONTROL.ENABLE stops further descriptor fetches. Jobs already fetched
 run to completion.
@@ -468,11 +496,13 @@ job bound to that epoch was fetched and its first ray record and list were
 read before the COMMIT, that ray is admitted within 16 cycles of the COMMIT
 write's response. The unit reads ahead the first ray record and list of a
 fetched job bound to an epoch that has admitted no ray, including a job that
-waits for a future epoch. Jobs are fetched in ring order and at most four
-ahead of completion (section 3.2), so for a job posted before the COMMIT the
-bound holds when it is among the four oldest jobs not completed and its
-reads have returned. A job further back in the ring is admitted once it has
-been fetched and its reads have returned.
+waits for a future epoch. For a job posted before the COMMIT the bound
+therefore holds when, at the COMMIT write's response, at most three older
+jobs have not closed, at most 31 older jobs have not completed (15 in the
+layout build, 7 in the formal build), and the job's descriptor, ray record
+and list reads have returned. The number of closed jobs whose rays are still
+in flight does not change the bound within that limit. A job further back in
+the ring is admitted once it has been fetched and its reads have returned.
 
 At admission the list is checked (section 4.3) and tmin is compared
 with tmax. A ray that fails either check, or whose ray record or list read
@@ -823,6 +853,12 @@ ABORT in the cycle a ray of that job finishes   Free: the ray finishes normally 
 Result writes against a job's status write      The status write follows every result write
                                                 response of its job
 Result writes of different jobs                 Free order; each job's status after its own
+Status writes of different jobs                 Ring order, without waiting for the response
+                                                to the previous one
+Completion table full at a descriptor fetch     The fetch waits for the oldest job to complete
+ABORT of a closed job not yet completed         Its rays in flight finish ABORTED, and the job
+                                                completes ABORTED unless its status write has
+                                                been issued
 Two epochs ready to retire in one cycle         Reported one cycle apart, older first
 Slot released behind an older live epoch        The slot can take a new epoch, and the
                                                 retirement is reported after the older one's
