@@ -9,7 +9,7 @@ module fv_sched
     input logic                        rst_ni,
     input logic                        slot_write_i,
     input issue_t                      slot_record_i,
-    input job_t                        slot_job_i,
+    input logic       [           4:0] slot_job_i,
     input logic       [MAX_EPOCHS-1:0] epoch_live_i,
     input logic                        token_request_i,
     input epoch_t                      token_epoch_i,
@@ -23,7 +23,7 @@ module fv_sched
     input writeback_t                  writeback_i,
     input logic                        slot_free_valid_i,
     input slot_t                       slot_free_i,
-    input logic       [           3:0] job_aborted_i
+    input logic       [          31:0] job_aborted_i
 );
 
   localparam chf_cfg_t CFG = CHF_CFG_FORMAL;

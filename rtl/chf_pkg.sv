@@ -20,6 +20,7 @@ package chf_pkg;
     int unsigned epoch_slots;
     int unsigned instances;
     int unsigned jobs;
+    int unsigned completions;
     int unsigned reads;
     int unsigned pass_fifo_depth;
     int unsigned ray_buffer;
@@ -40,6 +41,7 @@ package chf_pkg;
       epoch_slots: 4,
       instances: 16,
       jobs: 4,
+      completions: 32,
       reads: 32,
       pass_fifo_depth: 32,
       ray_buffer: 64,
@@ -60,6 +62,7 @@ package chf_pkg;
       epoch_slots: 4,
       instances: 16,
       jobs: 4,
+      completions: 32,
       reads: 32,
       pass_fifo_depth: 32,
       ray_buffer: 64,
@@ -80,6 +83,7 @@ package chf_pkg;
       epoch_slots: 4,
       instances: 16,
       jobs: 4,
+      completions: 16,
       reads: 32,
       pass_fifo_depth: 32,
       ray_buffer: 32,
@@ -100,6 +104,7 @@ package chf_pkg;
       epoch_slots: 2,
       instances: 16,
       jobs: 4,
+      completions: 8,
       reads: 32,
       pass_fifo_depth: 32,
       ray_buffer: 16,
@@ -230,6 +235,8 @@ package chf_pkg;
   localparam int unsigned INST_W = 4;
   localparam int unsigned MAX_JOBS = 4;
   localparam int unsigned JOB_W = 2;
+  localparam int unsigned MAX_COMPLETIONS = 32;
+  localparam int unsigned COMPLETION_W = 5;
   localparam int unsigned INVALS = 16;
   localparam int unsigned ATLAS_SLOT_W = 15;
   localparam int unsigned IND_INDEX_W = 24;
@@ -280,6 +287,8 @@ package chf_pkg;
   typedef logic [INST_W-1:0] inst_t;
   typedef logic [CAND_W-1:0] cand_t;
   typedef logic [JOB_W-1:0] job_t;
+  typedef logic [COMPLETION_W-1:0] completion_t;
+  typedef logic [MAX_COMPLETIONS-1:0] abort_mask_t;
   typedef logic [ATLAS_SLOT_W-1:0] atlas_slot_t;
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -823,21 +832,21 @@ package chf_pkg;
   // chf_rayq to chf_result at admission
   typedef struct packed {
     slot_t       slot;
-    job_t        job;
+    completion_t completion;
     epoch_t      epoch;
     logic [31:0] index;
   } admit_t;
 
   // chf_rayq to chf_result when a descriptor has been read
   typedef struct packed {
-    job_t  job;
-    addr_t status_addr;
-    addr_t result_base;
+    completion_t completion;
+    addr_t       status_addr;
+    addr_t       result_base;
   } job_start_t;
 
   // chf_rayq to chf_result when a job admits no further ray
   typedef struct packed {
-    job_t        job;
+    completion_t completion;
     logic [31:0] admitted;
     job_status_e code;
   } job_admitted_t;

@@ -87,7 +87,7 @@ module chf_top
   logic                                    job_admitted_valid;
   job_admitted_t                           job_admitted;
   logic                                    job_abort_valid;
-  job_t                                    job_abort;
+  completion_t                             job_abort;
   logic                                    job_complete;
   logic                                    slot_free_valid;
   slot_t                                   slot_free;

@@ -52,7 +52,7 @@ module chf_rayq
     output logic job_admitted_valid_o,
     output job_admitted_t job_admitted_o,
     output logic job_abort_valid_o,
-    output job_t job_abort_o,
+    output completion_t job_abort_o,
     input logic job_complete_i,
     input logic slot_free_valid_i,
     input slot_t slot_free_i,
@@ -73,39 +73,40 @@ module chf_rayq
   // Jobs
   // ==========================================================================
 
-  logic   [ JOB_PTR_W-1:0]       alloc_ptr;
-  logic   [  CFG.jobs-1:0]       alloc_clear;
-  logic   [  CFG.jobs-1:0]       lead_want;
-  logic   [  CFG.jobs-1:0]       lead_ready;
-  logic   [  CFG.jobs-1:0]       lead_busy;
-  logic   [  CFG.jobs-1:0]       lead_ray_error;
-  logic   [  CFG.jobs-1:0]       lead_list_error;
-  logic                          admit_first;
-  logic                          admit_first_general;
-  logic                          first_valid;
-  job_t                          first_job;
-  epoch_t                        first_epoch;
-  logic                          first_take;
-  job_t                          first_take_job;
-  logic   [MAX_EPOCHS-1:0]       epoch_live;
-  logic   [ JOB_PTR_W-1:0]       prefetch_ptr;
-  logic   [  CFG.jobs-1:0]       prefetch_usable;
-  logic   [  CFG.jobs-1:0]       prefetch_skip;
-  addr_t  [  CFG.jobs-1:0]       ray_base;
-  addr_t  [  CFG.jobs-1:0]       list_base;
-  logic   [  CFG.jobs-1:0][31:0] ray_count;
-  logic                          buffer_empty;
-  job_t                          buffer_head_job;
-  job_t                          admit_job;
-  logic                          admit_open;
-  logic                          admit_discard;
-  epoch_t                        admit_epoch;
-  logic   [          31:0]       admit_index;
-  logic                          admit_take;
-  logic                          admit_busy;
-  logic   [  CFG.jobs-1:0]       job_aborted;
-  logic                          retired_error;
-  logic                          jobs_idle;
+  logic        [ JOB_PTR_W-1:0]       alloc_ptr;
+  logic        [  CFG.jobs-1:0]       alloc_clear;
+  logic        [  CFG.jobs-1:0]       lead_want;
+  logic        [  CFG.jobs-1:0]       lead_ready;
+  logic        [  CFG.jobs-1:0]       lead_busy;
+  logic        [  CFG.jobs-1:0]       lead_ray_error;
+  logic        [  CFG.jobs-1:0]       lead_list_error;
+  logic                               admit_first;
+  logic                               admit_first_general;
+  logic                               first_valid;
+  job_t                               first_job;
+  epoch_t                             first_epoch;
+  logic                               first_take;
+  job_t                               first_take_job;
+  logic        [MAX_EPOCHS-1:0]       epoch_live;
+  logic        [ JOB_PTR_W-1:0]       prefetch_ptr;
+  logic        [  CFG.jobs-1:0]       prefetch_usable;
+  logic        [  CFG.jobs-1:0]       prefetch_skip;
+  addr_t       [  CFG.jobs-1:0]       ray_base;
+  addr_t       [  CFG.jobs-1:0]       list_base;
+  logic        [  CFG.jobs-1:0][31:0] ray_count;
+  logic                               buffer_empty;
+  job_t                               buffer_head_job;
+  job_t                               admit_job;
+  logic                               admit_open;
+  logic                               admit_discard;
+  epoch_t                             admit_epoch;
+  logic        [          31:0]       admit_index;
+  logic                               admit_take;
+  logic                               admit_busy;
+  logic                               retired_error;
+  logic                               jobs_idle;
+  abort_mask_t                        job_aborted;
+  completion_t [  CFG.jobs-1:0]       job_completion;
 
   chf_rayq_jobs #(
       .CFG      (CFG),
@@ -171,6 +172,7 @@ module chf_rayq
       .first_take_i         (first_take),
       .first_take_job_i     (first_take_job),
       .admit_busy_i         (admit_busy),
+      .completion_o         (job_completion),
       .job_aborted_o        (job_aborted),
       .retired_error_o      (retired_error),
       .idle_o               (jobs_idle)
@@ -287,6 +289,7 @@ module chf_rayq
       .first_take_o         (first_take),
       .first_take_job_o     (first_take_job),
       .admit_busy_o         (admit_busy),
+      .completion_i         (job_completion),
       .params_i             (params_i),
       .slot_free_valid_i    (slot_free_valid_i),
       .slot_free_i          (slot_free_i),
@@ -321,7 +324,7 @@ module chf_rayq
       .rst_ni            (rst_ni),
       .slot_write_i      (admit_valid_o),
       .slot_record_i     (slot_record),
-      .slot_job_i        (admit_o.job),
+      .slot_job_i        (admit_o.completion),
       .epoch_live_i      (epoch_live),
       .token_request_i   (token_request_i),
       .token_epoch_i     (token_epoch_i),

@@ -40,6 +40,7 @@ module chf_rayq_admit
     output logic                           first_take_o,
     output job_t                           first_take_job_o,
     output logic                           admit_busy_o,
+    input  completion_t   [  CFG.jobs-1:0] completion_i,
     input  epoch_params_t [MAX_EPOCHS-1:0] params_i,
     input  logic                           slot_free_valid_i,
     input  slot_t                          slot_free_i,
@@ -279,11 +280,11 @@ module chf_rayq_admit
   end
 
   always_ff @(posedge clk_i) begin
-    admit_o.slot  <= read_side.slot;
-    admit_o.job   <= read_side.job;
-    admit_o.epoch <= read_side.epoch;
-    admit_o.index <= read_side.index;
-    record_o      <= record;
+    admit_o.slot       <= read_side.slot;
+    admit_o.completion <= completion_i[read_side.job[JOB_BITS-1:0]];
+    admit_o.epoch      <= read_side.epoch;
+    admit_o.index      <= read_side.index;
+    record_o           <= record;
   end
 
   // Rays between the head pop and the admission report

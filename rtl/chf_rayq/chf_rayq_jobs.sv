@@ -1,12 +1,13 @@
 // ============================================================================
-// chf_rayq_jobs.sv : job slots, descriptor fetch, binding and abort
+// chf_rayq_jobs.sv : job slots, completion order, binding and abort
 // ============================================================================
 
 module chf_rayq_jobs
   import chf_pkg::*;
 #(
-    parameter chf_cfg_t    CFG       = CHF_CFG,
-    parameter int unsigned JOB_PTR_W = $clog2(CFG.jobs) + 1
+    parameter chf_cfg_t    CFG              = CHF_CFG,
+    parameter int unsigned JOB_PTR_W        = $clog2(CFG.jobs) + 1,
+    parameter int unsigned COMPLETION_PTR_W = $clog2(CFG.completions) + 1
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -36,7 +37,7 @@ module chf_rayq_jobs
     output logic                                 job_admitted_valid_o,
     output job_admitted_t                        job_admitted_o,
     output logic                                 job_abort_valid_o,
-    output job_t                                 job_abort_o,
+    output completion_t                          job_abort_o,
     input  logic                                 job_complete_i,
     input  logic          [MAX_EPOCHS-1:0]       epoch_live_i,
     input  logic                                 token_request_i,
@@ -68,7 +69,8 @@ module chf_rayq_jobs
     input  logic                                 first_take_i,
     input  job_t                                 first_take_job_i,
     input  logic                                 admit_busy_i,
-    output logic          [  CFG.jobs-1:0]       job_aborted_o,
+    output completion_t   [  CFG.jobs-1:0]       completion_o,
+    output abort_mask_t                          job_aborted_o,
     output logic                                 retired_error_o,
     output logic                                 idle_o
 );
@@ -80,8 +82,13 @@ module chf_rayq_jobs
   localparam int unsigned JOBS = CFG.jobs;
   localparam int unsigned JOB_BITS = $clog2(JOBS);
 
+  localparam int unsigned COMPLETIONS = CFG.completions;
+  localparam int unsigned COMPLETION_BITS = $clog2(COMPLETIONS);
+
   typedef logic [JOB_PTR_W-1:0] job_ptr_t;
   typedef logic [JOB_BITS-1:0] job_index_t;
+  typedef logic [COMPLETION_PTR_W-1:0] completion_ptr_t;
+  typedef logic [COMPLETION_BITS-1:0] completion_index_t;
 
   if (JOBS < 2 || JOBS > MAX_JOBS || (1 << JOB_BITS) != JOBS) begin : g_jobs_check
     $error("chf_rayq_jobs: jobs must be a power of two from 2 to %0d", MAX_JOBS);
@@ -89,6 +96,15 @@ module chf_rayq_jobs
 
   if (JOB_PTR_W != JOB_BITS + 1) begin : g_pointer_check
     $error("chf_rayq_jobs: job pointers carry one wrap bit");
+  end
+
+  if (COMPLETIONS < JOBS || COMPLETIONS > MAX_COMPLETIONS ||
+      (1 << COMPLETION_BITS) != COMPLETIONS) begin : g_completions_check
+    $error("chf_rayq_jobs: completions must be a power of two from jobs to %0d", MAX_COMPLETIONS);
+  end
+
+  if (COMPLETION_PTR_W != COMPLETION_BITS + 1) begin : g_completion_pointer_check
+    $error("chf_rayq_jobs: completion pointers carry one wrap bit");
   end
 
   // ==========================================================================
@@ -102,7 +118,6 @@ module chf_rayq_jobs
   logic        [  JOBS-1:0]       aborted_q;
   logic        [  JOBS-1:0]       failed_q;
   logic        [  JOBS-1:0]       bound_q;
-  logic        [  JOBS-1:0]       closed_q;
   logic        [  JOBS-1:0]       first_taken_q;
   job_status_e                    fail_code_q    [JOBS];
   epoch_t                         epoch_q        [JOBS];
@@ -113,8 +128,8 @@ module chf_rayq_jobs
   addr_t                          result_base_q  [JOBS];
   logic        [  JOBS-1:0][31:0] ray_count_q;
   seq_t                           seq_q          [JOBS];
+  completion_t [  JOBS-1:0]       completion_q;
 
-  job_ptr_t                       head_ptr_q;
   job_ptr_t                       alloc_ptr_q;
   job_ptr_t                       bind_ptr_q;
   job_ptr_t                       admit_ptr_q;
@@ -123,23 +138,44 @@ module chf_rayq_jobs
   logic        [      15:0]       ring_mask;
   job_ptr_t                       jobs_in_flight;
 
+  // A job slot is released at close, so the admission pointer is its head
   assign ring_mask      = 16'((17'h1 << ring_log2_i) - 17'h1);
-  assign jobs_in_flight = alloc_ptr_q - head_ptr_q;
+  assign jobs_in_flight = alloc_ptr_q - admit_ptr_q;
+
+  // ==========================================================================
+  // Completion order
+  // ==========================================================================
+
+  // Entries are taken at descriptor fetch and freed at completion, both in
+  // ring order, so the ring index of each entry follows from the head.
+  completion_ptr_t        completion_alloc_q;
+  completion_ptr_t        completion_close_q;
+  completion_ptr_t        completion_head_q;
+  logic            [15:0] head_ring_q;
+  completion_ptr_t        completions_in_flight;
+  completion_ptr_t        completions_closed;
+
+  assign completions_in_flight = completion_alloc_q - completion_head_q;
+  assign completions_closed    = completion_close_q - completion_head_q;
 
   // ==========================================================================
   // Abort intake
   // ==========================================================================
 
-  logic            abort_valid_q;
-  logic [    15:0] abort_index_q;
-  logic            held_abort_valid_q;
-  logic [    15:0] held_abort_index_q;
-  logic [JOBS-1:0] abort_hit;
-  logic            abort_at_alloc;
-  logic            abort_unfetched;
-  logic            abort_hold;
-  logic            alloc_fire;
-  logic            alloc_aborted;
+  logic                         abort_valid_q;
+  logic              [    15:0] abort_index_q;
+  logic                         held_abort_valid_q;
+  logic              [    15:0] held_abort_index_q;
+  logic              [JOBS-1:0] abort_hit;
+  logic                         abort_at_alloc;
+  logic                         abort_unfetched;
+  logic                         abort_hold;
+  logic                         alloc_fire;
+  logic                         alloc_aborted;
+  logic              [    15:0] abort_offset;
+  logic                         abort_closed;
+  completion_index_t            abort_entry;
+  completion_t                  abort_closed_index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,13 +189,19 @@ module chf_rayq_jobs
     abort_index_q <= abort_index_i;
   end
 
-  // A job that completes in this cycle is no longer in flight
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      abort_hit[j] = abort_valid_q && live_q[j] && ring_index_q[j] == abort_index_q &&
-          !(job_complete_i && head_ptr_q[JOB_BITS-1:0] == job_index_t'(j));
+      abort_hit[j] = abort_valid_q && live_q[j] && ring_index_q[j] == abort_index_q;
     end
   end
+
+  // Closed job, found by its distance from the oldest job. A job that
+  // completes in this cycle is no longer in flight.
+  assign abort_offset = (abort_index_q - head_ring_q) & ring_mask;
+  assign abort_closed = abort_valid_q && 17'(abort_offset) < 17'(completions_closed) &&
+      !(job_complete_i && abort_offset == '0);
+  assign abort_entry = completion_index_t'(completion_head_q) + completion_index_t'(abort_offset);
+  assign abort_closed_index = completion_t'(abort_entry);
 
   assign abort_at_alloc = abort_valid_q && alloc_fire && request_ptr_q == abort_index_q;
   assign abort_unfetched = ((abort_index_q - request_ptr_q) & ring_mask) <
@@ -192,7 +234,9 @@ module chf_rayq_jobs
   assign alloc_job = alloc_ptr_q[JOB_BITS-1:0];
   assign alloc_line = ring_base_i[ADDR_W-1:5] + (ADDR_W - 5)'(request_ptr_q);
   assign alloc_fire = enable_i && request_ptr_q != ring_tail_i &&
-      jobs_in_flight != job_ptr_t'(JOBS) && (!desc_req_valid_q || desc_req_ready_i);
+      jobs_in_flight != job_ptr_t'(JOBS) &&
+      completions_in_flight != completion_ptr_t'(COMPLETIONS) &&
+      (!desc_req_valid_q || desc_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,6 +261,7 @@ module chf_rayq_jobs
       desc_req_q.tag             <= 8'(alloc_job);
       ring_index_q[alloc_job]    <= request_ptr_q;
       desc_line_q[alloc_job]     <= alloc_line;
+      completion_q[alloc_job]    <= completion_t'(completion_index_t'(completion_alloc_q));
     end
   end
 
@@ -419,9 +464,7 @@ module chf_rayq_jobs
   // Job state flags
   // ==========================================================================
 
-  logic complete_fire;
-
-  assign complete_fire = job_complete_i;
+  logic [COMPLETIONS-1:0] completion_aborted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,18 +475,13 @@ module chf_rayq_jobs
       aborted_q     <= '0;
       failed_q      <= '0;
       bound_q       <= '0;
-      closed_q      <= '0;
       first_taken_q <= '0;
-      head_ptr_q    <= '0;
       for (int j = 0; j < JOBS; j++) begin
         fail_code_q[j] <= JOB_OK;
         epoch_q[j]     <= '0;
       end
     end else begin
-      if (complete_fire) begin
-        live_q[head_ptr_q[JOB_BITS-1:0]] <= 1'b0;
-        head_ptr_q                       <= head_ptr_q + 1'b1;
-      end
+      if (close_fire) live_q[admit_job] <= 1'b0;
 
       if (alloc_fire) begin
         live_q[alloc_job]        <= 1'b1;
@@ -453,7 +491,6 @@ module chf_rayq_jobs
         aborted_q[alloc_job]     <= alloc_aborted;
         failed_q[alloc_job]      <= 1'b0;
         bound_q[alloc_job]       <= 1'b0;
-        closed_q[alloc_job]      <= 1'b0;
         first_taken_q[alloc_job] <= 1'b0;
       end
 
@@ -476,12 +513,40 @@ module chf_rayq_jobs
       for (int j = 0; j < JOBS; j++) begin
         if (abort_hit[j]) aborted_q[j] <= 1'b1;
       end
-
-      if (close_fire) closed_q[admit_job] <= 1'b1;
     end
   end
 
-  assign job_aborted_o = aborted_q;
+  // Abort flags of jobs in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completion_alloc_q   <= '0;
+      completion_close_q   <= '0;
+      completion_head_q    <= '0;
+      head_ring_q          <= '0;
+      completion_aborted_q <= '0;
+    end else begin
+      if (alloc_fire) begin
+        completion_alloc_q <= completion_alloc_q + 1'b1;
+        completion_aborted_q[completion_index_t'(completion_alloc_q)] <= alloc_aborted;
+      end
+
+      if (close_fire) completion_close_q <= completion_close_q + 1'b1;
+
+      if (job_complete_i) begin
+        completion_head_q <= completion_head_q + 1'b1;
+        head_ring_q       <= (head_ring_q + 16'd1) & ring_mask;
+      end
+
+      for (int j = 0; j < JOBS; j++) begin
+        if (abort_hit[j]) completion_aborted_q[completion_index_t'(completion_q[j])] <= 1'b1;
+      end
+
+      if (abort_closed) completion_aborted_q[abort_entry] <= 1'b1;
+    end
+  end
+
+  assign job_aborted_o = abort_mask_t'(completion_aborted_q);
+  assign completion_o  = completion_q;
 
   // ==========================================================================
   // Prefetch view
@@ -504,20 +569,6 @@ module chf_rayq_jobs
   // Reports
   // ==========================================================================
 
-  logic abort_done_job;
-  job_t abort_done_index;
-
-  always_comb begin
-    abort_done_job   = 1'b0;
-    abort_done_index = '0;
-    for (int j = 0; j < JOBS; j++) begin
-      if (abort_hit[j] && closed_q[j]) begin
-        abort_done_job   = 1'b1;
-        abort_done_index = job_t'(j);
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_fetched_o        <= 1'b0;
@@ -533,21 +584,21 @@ module chf_rayq_jobs
       job_unref_o          <= close_fire && bound_q[admit_job];
       job_start_valid_o    <= bind_fire;
       job_admitted_valid_o <= close_fire;
-      job_abort_valid_o    <= abort_done_job;
+      job_abort_valid_o    <= abort_closed;
       retired_error_o      <= bind_retired;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    job_ref_epoch_o         <= lookup_slot_i;
-    job_unref_epoch_o       <= epoch_q[admit_job];
-    job_start_o.job         <= job_t'(bind_job);
-    job_start_o.status_addr <= {desc_line_q[bind_job], 5'(JOB_STATUS_OFFSET)};
-    job_start_o.result_base <= result_base_q[bind_job];
-    job_admitted_o.job      <= job_t'(admit_job);
-    job_admitted_o.admitted <= admitted;
-    job_admitted_o.code     <= close_code;
-    job_abort_o             <= abort_done_index;
+    job_ref_epoch_o           <= lookup_slot_i;
+    job_unref_epoch_o         <= epoch_q[admit_job];
+    job_start_o.completion    <= completion_q[bind_job];
+    job_start_o.status_addr   <= {desc_line_q[bind_job], 5'(JOB_STATUS_OFFSET)};
+    job_start_o.result_base   <= result_base_q[bind_job];
+    job_admitted_o.completion <= completion_q[admit_job];
+    job_admitted_o.admitted   <= admitted;
+    job_admitted_o.code       <= close_code;
+    job_abort_o               <= abort_closed_index;
   end
 
   assign idle_o = jobs_in_flight == '0 && !desc_req_valid_q;
@@ -567,8 +618,15 @@ module chf_rayq_jobs
 
   a_pointer_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_ptr_t'(admit_ptr_q - head_ptr_q) <= job_ptr_t'(bind_ptr_q - head_ptr_q) &&
-      job_ptr_t'(bind_ptr_q - head_ptr_q) <= jobs_in_flight);
+      job_ptr_t'(bind_ptr_q - admit_ptr_q) <= jobs_in_flight);
+
+  a_completions_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      completions_in_flight <= completion_ptr_t'(COMPLETIONS) &&
+      completions_closed <= completions_in_flight &&
+      completion_ptr_t'(completions_in_flight - completions_closed) == completion_ptr_t'(
+      jobs_in_flight
+  ));
 
   a_fetch_ptr_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_fetched_o |=> fetch_ptr_o == (($past(
@@ -592,8 +650,10 @@ module chf_rayq_jobs
   ));
 
   a_complete_after_close :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_complete_i |-> jobs_in_flight != '0 && closed_q[head_ptr_q[JOB_BITS-1:0]]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_complete_i |-> completions_closed != '0);
+
+  a_abort_one_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(abort_closed && (|abort_hit)));
 
   a_no_take_and_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(admit_take_i && close_fire));

@@ -11,7 +11,7 @@ module chf_rayq_sched
     input  logic                         rst_ni,
     input  logic                         slot_write_i,
     input  issue_t                       slot_record_i,
-    input  job_t                         slot_job_i,
+    input  completion_t                  slot_job_i,
     input  logic        [MAX_EPOCHS-1:0] epoch_live_i,
     input  logic                         token_request_i,
     input  epoch_t                       token_epoch_i,
@@ -26,7 +26,7 @@ module chf_rayq_sched
     input  writeback_t                   writeback_i,
     input  logic                         slot_free_valid_i,
     input  slot_t                        slot_free_i,
-    input  logic        [  CFG.jobs-1:0] job_aborted_i,
+    input  abort_mask_t                  job_aborted_i,
     output logic        [  CFG.rays-1:0] free_o,
     output logic                         stat_step_o,
     output logic                         stat_replay_o,
@@ -67,7 +67,7 @@ module chf_rayq_sched
 
   // Fields fixed at admission
   typedef struct packed {
-    job_t              job;
+    completion_t       job;
     epoch_t            epoch;
     fix_t              origin_x;
     fix_t              origin_y;
@@ -124,7 +124,7 @@ module chf_rayq_sched
   logic        [      RAYS-1:0] wake_q;
   logic        [      RAYS-1:0] first_q;
   logic        [      RAYS-1:0] mask_valid_q;
-  job_t                         slot_job_q     [RAYS];
+  completion_t                  slot_job_q     [RAYS];
   epoch_t                       slot_epoch_q   [RAYS];
   logic        [MAX_EPOCHS-1:0] tokens_done_q;
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// chf_result.sv : result writes, job completion and statistics
+// chf_result.sv : result writes, completion table and statistics
 // ============================================================================
 
 module chf_result
@@ -18,7 +18,7 @@ module chf_result
     input logic job_admitted_valid_i,
     input job_admitted_t job_admitted_i,
     input logic job_abort_valid_i,
-    input job_t job_abort_i,
+    input completion_t job_abort_i,
     output logic job_complete_o,
     output logic slot_free_valid_o,
     output slot_t slot_free_o,
@@ -43,9 +43,10 @@ module chf_result
   // ==========================================================================
 
   localparam int unsigned RAYS = CFG.rays;
-  localparam int unsigned JOBS = CFG.jobs;
+  localparam int unsigned COMPLETIONS = CFG.completions;
   localparam int unsigned RAY_W = RAYS > 1 ? $clog2(RAYS) : 1;
-  localparam int unsigned JOB_INDEX_W = JOBS > 1 ? $clog2(JOBS) : 1;
+  localparam int unsigned COMPLETION_INDEX_W = COMPLETIONS > 1 ? $clog2(COMPLETIONS) : 1;
+  localparam int unsigned PENDING_W = $clog2(RAYS + 1);
 
   // Drain pipeline
   localparam int unsigned READ_LATENCY = RAM_READ_LATENCY;
@@ -69,28 +70,30 @@ module chf_result
     );
   end
 
-  if (JOBS < 1 || JOBS > MAX_JOBS) begin : g_jobs_check
-    $error("chf_result: jobs must be 1 to %0d", MAX_JOBS);
+  if (COMPLETIONS < 2 || COMPLETIONS > MAX_COMPLETIONS ||
+      (1 << COMPLETION_INDEX_W) != COMPLETIONS) begin : g_completions_check
+    $error("chf_result: completions must be a power of two from 2 to %0d", MAX_COMPLETIONS);
   end
 
   typedef logic [RAY_W-1:0] ray_index_t;
-  typedef logic [JOB_INDEX_W-1:0] job_index_t;
+  typedef logic [COMPLETION_INDEX_W-1:0] entry_t;
+  typedef logic [PENDING_W-1:0] pending_t;
   typedef logic [WRITE_COUNT_W-1:0] write_count_t;
 
-  // Builds with fewer rays or jobs drop the high bits of slot and job
-  // numbers, which the range assertions check to be zero.
+  // Builds with fewer rays or completion entries drop the high bits of slot
+  // and entry numbers, which the range assertions check to be zero.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ray_index_t ray_of(slot_t slot);
     return ray_index_t'(slot);
   endfunction
 
-  function automatic job_index_t job_of(job_t job);
-    return job_index_t'(job);
+  function automatic entry_t entry_of(completion_t completion);
+    return entry_t'(completion);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
-    job_t        job;
+    completion_t completion;
     epoch_t      epoch;
     logic [31:0] index;
   } record_t;
@@ -99,20 +102,14 @@ module chf_result
     mem_wr_req_t request;
     slot_t       slot;
     epoch_t      epoch;
-    job_t        job;
+    completion_t completion;
   } write_t;
 
   typedef struct packed {
-    job_t   job;
-    slot_t  slot;
-    epoch_t epoch;
+    completion_t completion;
+    slot_t       slot;
+    epoch_t      epoch;
   } response_t;
-
-  typedef enum logic [1:0] {
-    STATUS_IDLE    = 2'd0,
-    STATUS_REQUEST = 2'd1,
-    STATUS_WAIT    = 2'd2
-  } status_state_e;
 
   // ==========================================================================
   // Slot RAMs
@@ -124,7 +121,11 @@ module chf_result
   logic    drain_pop;
   slot_t   done_slot;
 
-  assign admit_record = '{job: admit_i.job, epoch: admit_i.epoch, index: admit_i.index};
+  assign admit_record = '{
+          completion: admit_i.completion,
+          epoch: admit_i.epoch,
+          index: admit_i.index
+      };
 
   chf_ram_1r1w #(
       .DEPTH(RAYS),
@@ -221,7 +222,7 @@ module chf_result
     stage_q.request.strb <= RESULT_STRB;
     stage_q.slot         <= read_slot;
     stage_q.epoch        <= read_record.epoch;
-    stage_q.job          <= read_record.job;
+    stage_q.completion   <= read_record.completion;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,7 +257,7 @@ module chf_result
   logic outstanding_valid;
   response_t write_sent;
   response_t response_head;
-  job_t response_job;
+  completion_t response_completion;
   logic [$clog2(OUTSTANDING + 1)-1:0] outstanding_count;
   logic slot_free_valid_q;
   slot_t slot_free_q;
@@ -266,7 +267,11 @@ module chf_result
   assign result_valid = write_valid && outstanding_ready;
   assign result_accept = result_valid && wr_req_ready_i[WR_RESULT];
 
-  assign write_sent = '{job: write_head.job, slot: write_head.slot, epoch: write_head.epoch};
+  assign write_sent = '{
+          completion: write_head.completion,
+          slot: write_head.slot,
+          epoch: write_head.epoch
+      };
 
   chf_fifo #(
       .T    (response_t),
@@ -283,7 +288,7 @@ module chf_result
       .count_o    (outstanding_count)
   );
 
-  assign response_job = response_head.job;
+  assign response_completion = response_head.completion;
 
   // Slot release at the write response
   // The slot and its epoch reference are held until the response, because
@@ -303,112 +308,124 @@ module chf_result
   end
 
   // ==========================================================================
-  // Job table
+  // Completion table
   // ==========================================================================
 
-  logic          [JOBS-1:0] job_valid_q;
-  logic          [JOBS-1:0] admitted_valid_q;
-  logic          [JOBS-1:0] aborted_q;
-  logic          [JOBS-1:0] write_error_q;
-  addr_t                    status_addr_q    [JOBS];
-  addr_t                    result_base_q    [JOBS];
-  logic          [    31:0] admitted_q       [JOBS];
-  logic          [    31:0] responses_q      [JOBS];
-  job_status_e              admitted_code_q  [JOBS];
-  job_t                     oldest_q;
-  status_state_e            status_state_q;
-  logic                     status_complete;
-  logic                     result_response;
+  // One entry per job from its descriptor fetch to its completion, taken and
+  // freed in ring order. Pending counts the admitted rays whose result write
+  // has no response yet.
+  logic        [COMPLETIONS-1:0] entry_valid_q;
+  logic        [COMPLETIONS-1:0] closed_q;
+  logic        [COMPLETIONS-1:0] issued_q;
+  logic        [COMPLETIONS-1:0] aborted_q;
+  logic        [COMPLETIONS-1:0] write_error_q;
+  addr_t                         status_addr_q   [COMPLETIONS];
+  addr_t                         result_base_q   [COMPLETIONS];
+  pending_t                      pending_q       [COMPLETIONS];
+  job_status_e                   admitted_code_q [COMPLETIONS];
+  entry_t                        issue_ptr_q;
+  entry_t                        head_ptr_q;
+  logic                          status_load;
+  logic                          status_response;
+  logic                          result_response;
 
   assign result_response = wr_resp_valid_i[WR_RESULT];
-  assign status_complete = status_state_q == STATUS_WAIT && wr_resp_valid_i[WR_STATUS];
-  assign job_result_base = result_base_q[job_of(read_record.job)];
+  assign status_response = wr_resp_valid_i[WR_STATUS];
+  assign job_result_base = result_base_q[entry_of(read_record.completion)];
 
-  for (genvar j = 0; j < JOBS; j++) begin : g_job
+  for (genvar c = 0; c < COMPLETIONS; c++) begin : g_entry
     logic start;
-    logic admitted;
+    logic close;
     logic abort;
+    logic admit;
     logic response;
+    logic issue;
     logic complete;
 
-    assign start    = job_start_valid_i && job_start_i.job == job_t'(j);
-    assign admitted = job_admitted_valid_i && job_admitted_i.job == job_t'(j);
-    assign abort    = job_abort_valid_i && job_abort_i == job_t'(j);
-    assign response = result_response && response_job == job_t'(j);
-    assign complete = status_complete && oldest_q == job_t'(j);
+    assign start    = job_start_valid_i && entry_of(job_start_i.completion) == entry_t'(c);
+    assign close    = job_admitted_valid_i && entry_of(job_admitted_i.completion) == entry_t'(c);
+    assign abort    = job_abort_valid_i && entry_of(job_abort_i) == entry_t'(c);
+    assign admit    = admit_valid_i && entry_of(admit_i.completion) == entry_t'(c);
+    assign response = result_response && entry_of(response_completion) == entry_t'(c);
+    assign issue    = status_load && issue_ptr_q == entry_t'(c);
+    assign complete = status_response && head_ptr_q == entry_t'(c);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        job_valid_q[j]      <= 1'b0;
-        admitted_valid_q[j] <= 1'b0;
-        aborted_q[j]        <= 1'b0;
-        write_error_q[j]    <= 1'b0;
-        status_addr_q[j]    <= '0;
-        result_base_q[j]    <= '0;
-        admitted_q[j]       <= '0;
-        responses_q[j]      <= '0;
-        admitted_code_q[j]  <= JOB_OK;
+        entry_valid_q[c]   <= 1'b0;
+        closed_q[c]        <= 1'b0;
+        issued_q[c]        <= 1'b0;
+        aborted_q[c]       <= 1'b0;
+        write_error_q[c]   <= 1'b0;
+        status_addr_q[c]   <= '0;
+        result_base_q[c]   <= '0;
+        pending_q[c]       <= '0;
+        admitted_code_q[c] <= JOB_OK;
       end else begin
         if (start) begin
-          job_valid_q[j]      <= 1'b1;
-          admitted_valid_q[j] <= 1'b0;
-          aborted_q[j]        <= 1'b0;
-          write_error_q[j]    <= 1'b0;
-          responses_q[j]      <= '0;
-          status_addr_q[j]    <= job_start_i.status_addr;
-          result_base_q[j]    <= job_start_i.result_base;
+          entry_valid_q[c] <= 1'b1;
+          closed_q[c]      <= 1'b0;
+          issued_q[c]      <= 1'b0;
+          aborted_q[c]     <= 1'b0;
+          write_error_q[c] <= 1'b0;
+          status_addr_q[c] <= job_start_i.status_addr;
+          result_base_q[c] <= job_start_i.result_base;
         end else if (complete) begin
-          job_valid_q[j]      <= 1'b0;
-          admitted_valid_q[j] <= 1'b0;
+          entry_valid_q[c] <= 1'b0;
+          closed_q[c]      <= 1'b0;
+          issued_q[c]      <= 1'b0;
         end
 
-        // A failed job may report its start and its end in one cycle
-        if (admitted) begin
-          admitted_valid_q[j] <= 1'b1;
-          admitted_q[j]       <= job_admitted_i.admitted;
-          admitted_code_q[j]  <= job_admitted_i.code;
+        // A failed job may report its start and its close in one cycle
+        if (close) begin
+          closed_q[c]        <= 1'b1;
+          admitted_code_q[c] <= job_admitted_i.code;
         end
 
-        if (abort) aborted_q[j] <= 1'b1;
+        if (issue) issued_q[c] <= 1'b1;
 
-        if (response) begin
-          responses_q[j] <= responses_q[j] + 32'd1;
-          if (wr_resp_error_i[WR_RESULT]) write_error_q[j] <= 1'b1;
-        end
+        if (abort && entry_valid_q[c]) aborted_q[c] <= 1'b1;
+
+        pending_q[c] <= pending_q[c] + pending_t'(admit) - pending_t'(response);
+
+        if (response && wr_resp_error_i[WR_RESULT]) write_error_q[c] <= 1'b1;
       end
     end
   end
 
   // ==========================================================================
-  // Job completion
+  // Status writes
   // ==========================================================================
 
-  job_index_t         oldest_index;
-  logic               oldest_ready;
+  // Status writes go out in ring order, one per cycle, without waiting for
+  // the previous response. Responses return in order, so each completes the
+  // oldest entry.
+  logic               issue_ready;
   job_status_e        final_code;
   job_status_e        abort_code;
   addr_t              status_addr;
   logic        [31:0] status_word;
+  logic               status_valid_q;
   mem_wr_req_t        status_request_q;
   logic               job_complete_q;
 
-  assign oldest_index = job_of(oldest_q);
-  assign oldest_ready = job_valid_q[oldest_index] && admitted_valid_q[oldest_index] &&
-      responses_q[oldest_index] == admitted_q[oldest_index];
+  assign issue_ready = entry_valid_q[issue_ptr_q] && closed_q[issue_ptr_q] &&
+      !issued_q[issue_ptr_q] && pending_q[issue_ptr_q] == '0;
+  assign status_load = issue_ready && (!status_valid_q || wr_req_ready_i[WR_STATUS]);
 
   // Codes are numbered by precedence
-  assign abort_code = aborted_q[oldest_index] ? JOB_ABORTED : JOB_OK;
+  assign abort_code = aborted_q[issue_ptr_q] ? JOB_ABORTED : JOB_OK;
   always_comb begin
-    if (write_error_q[oldest_index]) begin
+    if (write_error_q[issue_ptr_q]) begin
       final_code = JOB_WRITE_ERROR;
-    end else if (admitted_code_q[oldest_index] > abort_code) begin
-      final_code = admitted_code_q[oldest_index];
+    end else if (admitted_code_q[issue_ptr_q] > abort_code) begin
+      final_code = admitted_code_q[issue_ptr_q];
     end else begin
       final_code = abort_code;
     end
   end
 
-  assign status_addr = status_addr_q[oldest_index];
+  assign status_addr = status_addr_q[issue_ptr_q];
   assign status_word = {1'b1, 23'd0, final_code};
 
   // chf_mem reports a failed status write in ERROR_STATUS, and the job completes all the same
@@ -417,39 +434,37 @@ module chf_result
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_state_q   <= STATUS_IDLE;
-      status_request_q <= '0;
-      oldest_q         <= '0;
-      job_complete_q   <= 1'b0;
+      status_valid_q <= 1'b0;
+      issue_ptr_q    <= '0;
+      head_ptr_q     <= '0;
+      job_complete_q <= 1'b0;
     end else begin
-      job_complete_q <= status_complete;
-      unique case (status_state_q)
-        STATUS_IDLE: begin
-          if (oldest_ready) begin
-            status_state_q        <= STATUS_REQUEST;
-            status_request_q.addr <= {status_addr[ADDR_W-1:3], 3'b000};
-            if (status_addr[2]) begin
-              status_request_q.data <= {status_word, 32'd0};
-              status_request_q.strb <= STATUS_HIGH_STRB;
-            end else begin
-              status_request_q.data <= {32'd0, status_word};
-              status_request_q.strb <= STATUS_LOW_STRB;
-            end
-          end
-        end
-        STATUS_REQUEST: begin
-          if (wr_req_ready_i[WR_STATUS]) status_state_q <= STATUS_WAIT;
-        end
-        STATUS_WAIT: begin
-          if (wr_resp_valid_i[WR_STATUS]) begin
-            status_state_q <= STATUS_IDLE;
-            oldest_q       <= (int'(oldest_q) == JOBS - 1) ? '0 : oldest_q + job_t'(1);
-          end
-        end
-        default: status_state_q <= STATUS_IDLE;
-      endcase
+      job_complete_q <= status_response;
+      if (status_load) begin
+        status_valid_q <= 1'b1;
+        issue_ptr_q    <= issue_ptr_q + 1'b1;
+      end else if (wr_req_ready_i[WR_STATUS]) begin
+        status_valid_q <= 1'b0;
+      end
+      if (status_response) head_ptr_q <= head_ptr_q + 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (status_load) begin
+      status_request_q.addr <= {status_addr[ADDR_W-1:3], 3'b000};
+      if (status_addr[2]) begin
+        status_request_q.data <= {status_word, 32'd0};
+        status_request_q.strb <= STATUS_HIGH_STRB;
+      end else begin
+        status_request_q.data <= {32'd0, status_word};
+        status_request_q.strb <= STATUS_LOW_STRB;
+      end
+    end
+  end
+
+  logic unused_admitted;
+  assign unused_admitted = ^job_admitted_i.admitted;
 
   // ==========================================================================
   // Statistics
@@ -523,7 +538,7 @@ module chf_result
     wr_req_o                  = '0;
     wr_req_valid_o[WR_RESULT] = result_valid;
     wr_req_o[WR_RESULT]       = write_head.request;
-    wr_req_valid_o[WR_STATUS] = status_state_q == STATUS_REQUEST;
+    wr_req_valid_o[WR_STATUS] = status_valid_q;
     wr_req_o[WR_STATUS]       = status_request_q;
   end
 
@@ -533,7 +548,7 @@ module chf_result
   assign job_complete_o = job_complete_q;
 
   assign idle_o = !done_valid && inflight_q == '0 && !write_valid && !outstanding_valid &&
-      job_valid_q == '0 && status_state_q == STATUS_IDLE && !slot_free_valid_q;
+      entry_valid_q == '0 && !status_valid_q && !slot_free_valid_q;
 
   // ==========================================================================
   // Assertions
@@ -595,60 +610,80 @@ module chf_result
 
   a_status_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !wr_resp_valid_i[WR_STATUS] || status_state_q == STATUS_WAIT)
+      !wr_resp_valid_i[WR_STATUS] || (entry_valid_q[head_ptr_q] && issued_q[head_ptr_q]))
   else $error("chf_result: status write response without a write outstanding");
 
   // Job protocol from the ray queue
-  job_index_t start_index;
-  job_index_t admitted_index;
-  job_index_t admit_index;
-  job_index_t drain_index;
-  logic       start_and_end;
+  entry_t start_entry;
+  entry_t close_entry;
+  entry_t admit_entry;
+  entry_t drain_entry;
+  logic   start_and_close;
 
-  assign start_index    = job_of(job_start_i.job);
-  assign admitted_index = job_of(job_admitted_i.job);
-  assign admit_index    = job_of(admit_i.job);
-  assign drain_index    = job_of(read_record.job);
-  assign start_and_end  = job_start_valid_i && job_start_i.job == job_admitted_i.job;
+  assign start_entry = entry_of(job_start_i.completion);
+  assign close_entry = entry_of(job_admitted_i.completion);
+  assign admit_entry = entry_of(admit_i.completion);
+  assign drain_entry = entry_of(read_record.completion);
+  assign start_and_close = job_start_valid_i && job_start_i.completion == job_admitted_i.completion;
 
   a_job_start_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_start_valid_i |-> int'(job_start_i.job) < JOBS && !job_valid_q[start_index])
-  else $error("chf_result: job_start for job %0d, which is in the table", job_start_i.job);
+      job_start_valid_i |-> int'(job_start_i.completion) < COMPLETIONS &&
+      !entry_valid_q[start_entry])
+  else $error("chf_result: job_start for entry %0d, which is in use", job_start_i.completion);
 
   a_job_admitted_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_admitted_valid_i |-> job_valid_q[admitted_index] || start_and_end)
-  else $error("chf_result: job_admitted for job %0d without job_start", job_admitted_i.job);
+      job_admitted_valid_i |-> entry_valid_q[close_entry] || start_and_close)
+  else $error("chf_result: job_admitted for entry %0d without job_start", close_entry);
 
   a_job_admitted_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_admitted_valid_i |-> !admitted_valid_q[admitted_index] || start_and_end)
-  else $error("chf_result: second job_admitted for job %0d", job_admitted_i.job);
+      job_admitted_valid_i |-> !closed_q[close_entry] || start_and_close)
+  else $error("chf_result: second job_admitted for entry %0d", close_entry);
 
   a_admit_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit_valid_i |-> job_valid_q[admit_index] && !admitted_valid_q[admit_index])
-  else $error("chf_result: ray admitted for job %0d outside its admission", admit_i.job);
+      admit_valid_i |-> entry_valid_q[admit_entry] && !closed_q[admit_entry])
+  else $error("chf_result: ray admitted for entry %0d outside its admission", admit_entry);
 
   a_drain_job_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_valid || job_valid_q[drain_index])
-  else $error("chf_result: result of slot %0d names a job not in the table", read_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_valid || entry_valid_q[drain_entry])
+  else $error("chf_result: result of slot %0d names an entry not in use", read_slot);
 
   a_status_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      status_state_q == STATUS_IDLE && oldest_ready |-> status_addr[1:0] == 2'b00)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_ready |-> status_addr[1:0] == 2'b00)
   else $error("chf_result: status address %h is not word aligned", status_addr);
 
-  a_complete_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_complete_q |=> !job_complete_q)
-  else $error("chf_result: job_complete longer than one cycle");
+  // Admissions counted per entry match the count at close
+  logic [31:0] admits_q[COMPLETIONS];
 
-  for (genvar j = 0; j < JOBS; j++) begin : g_job_checks
-    a_responses_bounded :
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < COMPLETIONS; c++) admits_q[c] <= '0;
+    end else begin
+      if (job_start_valid_i) admits_q[start_entry] <= '0;
+      if (admit_valid_i) admits_q[admit_entry] <= admits_q[admit_entry] + 32'd1;
+    end
+  end
+
+  a_admitted_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_admitted_valid_i && !start_and_close |-> admits_q[close_entry] ==
+      job_admitted_i.admitted)
+  else
+    $error(
+        "chf_result: entry %0d closed with %0d rays, %0d admitted",
+        close_entry,
+        job_admitted_i.admitted,
+        admits_q[close_entry]
+    );
+
+  for (genvar c = 0; c < COMPLETIONS; c++) begin : g_entry_checks
+    a_pending_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !admitted_valid_q[j] || responses_q[j] <= admitted_q[j])
-    else $error("chf_result: job %0d has more responses than admitted rays", j);
+        !(g_entry[c].response && !g_entry[c].admit && pending_q[c] == '0))
+    else $error("chf_result: entry %0d has more responses than admitted rays", c);
   end
 
   // Exactly one result per admitted ray

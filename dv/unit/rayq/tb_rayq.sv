@@ -89,7 +89,7 @@ module tb_rayq;
   logic                           job_admitted_valid;
   job_admitted_t                  job_admitted;
   logic                           job_abort_valid;
-  job_t                           job_abort;
+  completion_t                    job_abort;
   logic                           job_complete;
   logic                           slot_free_valid;
   slot_t                          slot_free;
@@ -236,9 +236,10 @@ module tb_rayq;
     job_status_e code;
   } job_model_t;
 
-  job_model_t jobs       [        $];
-  int         ring_post  [RING_SIZE];
-  int         slot_job   [ MAX_JOBS];
+  job_model_t jobs           [              $];
+  int         ring_post      [      RING_SIZE];
+  int         slot_job       [MAX_COMPLETIONS];
+  int         most_in_flight;
   int         posted;
   int         head_post;
   int         start_post;
@@ -461,7 +462,11 @@ module tb_rayq;
             fail($sformatf("job %0d result base %h", post, job_start.result_base));
           end
           jobs[post].started = 1'b1;
-          slot_job[job_start.job] = post;
+          slot_job[job_start.completion] = post;
+          if (post + 1 - head_post > CFG.completions) begin
+            fail($sformatf("%0d jobs in flight", post + 1 - head_post));
+          end
+          if (post + 1 - head_post > most_in_flight) most_in_flight = post + 1 - head_post;
           if (job_ref) begin
             if (jobs[post].desc_error || jobs[post].aborted) fail("failed job took a reference");
             if (!epochs[job_ref_epoch].live || epochs[job_ref_epoch].seq != jobs[post].seq) begin
@@ -485,7 +490,7 @@ module tb_rayq;
         int          post;
         logic [31:0] ray_addr;
         logic [31:0] list_addr;
-        post = slot_job[admit.job];
+        post = slot_job[admit.completion];
         if (slots[admit.slot].state != MODEL_FREE)
           fail($sformatf("admit into busy slot %0d", admit.slot));
         if (!jobs[post].bound) fail("admit for a job that is not bound");
@@ -543,7 +548,7 @@ module tb_rayq;
 
       if (job_admitted_valid) begin
         int post;
-        post = slot_job[job_admitted.job];
+        post = slot_job[job_admitted.completion];
         if (jobs[post].closed) fail("job admitted twice");
         jobs[post].closed = 1'b1;
         if (int'(job_admitted.admitted) != jobs[post].admitted)
@@ -581,7 +586,15 @@ module tb_rayq;
         int post;
         late_aborts++;
         post = slot_job[job_abort];
-        if (!jobs[post].closed || !jobs[post].aborted) fail("job abort before job admitted");
+        if (!jobs[post].closed || !jobs[post].aborted)
+          fail($sformatf(
+               "job %0d abort before job admitted (closed %0d aborted %0d entry %0d head %0d)",
+               post,
+               jobs[post].closed,
+               jobs[post].aborted,
+               job_abort,
+               head_post
+               ));
       end
 
       if (error[ERR_BAD_LIST]) bad_list_rays--;
@@ -1059,22 +1072,23 @@ module tb_rayq;
     int stall;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors       = 0;
-    cycle        = 0;
-    post_abort   = -1;
-    quiet        = 0;
-    want_commit  = 1'b0;
-    posted       = 0;
-    head_post    = 0;
-    start_post   = 0;
-    ray_region   = 0;
-    current_seq  = 8'd0;
-    tokens_busy  = 1'b0;
-    hold_frees   = 1'b0;
-    directed     = 1'b0;
-    busy_general = 0;
-    max_general  = 0;
-    first_rays   = 0;
+    errors         = 0;
+    cycle          = 0;
+    post_abort     = -1;
+    quiet          = 0;
+    want_commit    = 1'b0;
+    posted         = 0;
+    head_post      = 0;
+    most_in_flight = 0;
+    start_post     = 0;
+    ray_region     = 0;
+    current_seq    = 8'd0;
+    tokens_busy    = 1'b0;
+    hold_frees     = 1'b0;
+    directed       = 1'b0;
+    busy_general   = 0;
+    max_general    = 0;
+    first_rays     = 0;
     for (int e = 0; e < MAX_EPOCHS; e++) begin
       epochs[e] = '{
           live: 1'b0,
@@ -1203,6 +1217,10 @@ module tb_rayq;
              retirements, post_aborts + flight_aborts + done_aborts, spurious_wakes);
     $display("first rays %0d, first ray after a commit %0d cycles, after a bind %0d cycles",
              first_rays, first_wait_commit, first_wait_bound);
+    $display("jobs in flight at most %0d", most_in_flight);
+    if (most_in_flight <= CFG.jobs) begin
+      fail($sformatf("never more than %0d jobs in flight", most_in_flight));
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -7,7 +7,7 @@ module tb_result;
 
   localparam chf_cfg_t CFG = CHF_CFG;
   localparam int unsigned RAYS = CFG.rays;
-  localparam int unsigned JOBS = CFG.jobs;
+  localparam int unsigned JOBS = CFG.completions;
   localparam int unsigned RANDOM_JOBS = 400;
   localparam int unsigned FREE_BOUND = 2;
   localparam int unsigned BURST_RAYS = 64;
@@ -27,7 +27,7 @@ module tb_result;
   logic                                    job_admitted_valid;
   job_admitted_t                           job_admitted;
   logic                                    job_abort_valid;
-  job_t                                    job_abort;
+  completion_t                             job_abort;
   logic                                    job_complete;
   logic                                    slot_free_valid;
   slot_t                                   slot_free;
@@ -142,17 +142,20 @@ module tb_result;
     int accepted;
   } expected_free_t;
 
-  job_model_t      job_model          [  JOBS];
+  job_model_t      job_model              [  JOBS];
   int              next_job;
   int              oldest_job;
   int              jobs_in_flight;
-  int              free_slots         [     $];
-  ray_model_t      rays_running       [     $];
-  expected_write_t expected_writes    [addr_t];
-  expected_free_t  expected_frees     [     $];
-  response_t       result_responses   [     $];
-  response_t       status_responses   [     $];
-  int              status_pending_job;
+  int              free_slots             [     $];
+  ray_model_t      rays_running           [     $];
+  expected_write_t expected_writes        [addr_t];
+  expected_free_t  expected_frees         [     $];
+  response_t       result_responses       [     $];
+  response_t       status_responses       [     $];
+  int              status_next_job;
+  int              status_responded       [     $];
+  int              status_outstanding;
+  int              status_outstanding_max;
   int unsigned     jobs_completed;
   int unsigned     results_written;
   int unsigned     write_errors_seen;
@@ -163,7 +166,7 @@ module tb_result;
   int              last_write_cycle;
   int              back_to_back;
   int unsigned     jobs_started;
-  int              ray_index_of       [  RAYS];
+  int              ray_index_of           [  RAYS];
 
   // Expected status code, highest precedence first
   function automatic job_status_e expected_code(int job);
@@ -278,7 +281,7 @@ module tb_result;
       if (wr_req_valid[WR_STATUS] && wr_req_ready[WR_STATUS]) begin
         int job;
         logic [31:0] word;
-        job = oldest_job;
+        job = status_next_job;
         if (!job_model[job].active || job_model[job].status_sent) begin
           fail("status write without a job waiting for it");
         end else begin
@@ -313,6 +316,11 @@ module tb_result;
           if (expected_code(job) == JOB_WRITE_ERROR) write_errors_seen++;
           if (expected_code(job) == JOB_ABORTED) aborted_seen++;
           job_model[job].status_sent = 1'b1;
+          status_next_job = (status_next_job + 1) % JOBS;
+          status_outstanding++;
+          if (status_outstanding > status_outstanding_max) begin
+            status_outstanding_max = status_outstanding;
+          end
           status_responses.push_back('{job: job, slot: -1, epoch: -1,
                                      due: cycle + $urandom_range(1, latency_max),
                                      error: $urandom_range(0, 99) < error_percent});
@@ -321,11 +329,11 @@ module tb_result;
 
       // Completion follows the status response, in job order
       if (job_complete) begin
-        if (status_pending_job != oldest_job) begin
+        if (status_responded.size() == 0 || status_responded[0] != oldest_job) begin
           fail($sformatf("job %0d completed before its status response", oldest_job));
         end
+        if (status_responded.size() > 0) void'(status_responded.pop_front());
         job_model[oldest_job].active = 1'b0;
-        status_pending_job = -1;
         oldest_job = (oldest_job + 1) % JOBS;
         jobs_in_flight--;
         jobs_completed++;
@@ -350,10 +358,11 @@ module tb_result;
       if (wr_resp_valid[WR_STATUS]) begin
         response_t response;
         response = status_responses.pop_front();
-        status_pending_job = response.job;
+        status_responded.push_back(response.job);
+        status_outstanding--;
       end
       if (job_start_valid) begin
-        job_model[job_start.job].active = 1'b1;
+        job_model[job_start.completion].active = 1'b1;
       end
       stat_step(result_accepted);
     end
@@ -457,7 +466,7 @@ module tb_result;
     // Odd words also exercise the low half of the status lane
     if ($urandom_range(0, 3) == 0) job_model[job].status_addr = job_model[job].status_addr - 32'd4;
     job_start_valid = 1'b1;
-    job_start.job = job_t'(job);
+    job_start.completion = completion_t'(job);
     job_start.status_addr = job_model[job].status_addr;
     job_start.result_base = job_model[job].result_base;
 
@@ -477,7 +486,7 @@ module tb_result;
           free_slots.delete(index);
           admit_valid = 1'b1;
           admit.slot = slot_t'(slot);
-          admit.job = job_t'(job);
+          admit.completion = completion_t'(job);
           admit.epoch = epoch_t'($urandom_range(0, CFG.epoch_slots - 1));
           admit.index = 32'(i);
           ray_index_of[slot] = i;
@@ -490,7 +499,7 @@ module tb_result;
     end
     if ($urandom_range(0, 1) == 0 || admit_valid) start_cycle();
     job_admitted_valid = 1'b1;
-    job_admitted.job = job_t'(job);
+    job_admitted.completion = completion_t'(job);
     job_admitted.admitted = 32'(admitted);
     job_admitted.code = abort_during ? JOB_ABORTED : fail_code;
     job_model[job].admitted_sent = 1'b1;
@@ -503,7 +512,7 @@ module tb_result;
       repeat ($urandom_range(1, 20)) start_cycle();
       if (job_model[job].active && job_model[job].responses < job_model[job].admitted) begin
         job_abort_valid = 1'b1;
-        job_abort = job_t'(job);
+        job_abort = completion_t'(job);
         job_model[job].aborted = 1'b1;
       end
     end
@@ -528,24 +537,26 @@ module tb_result;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    errors             = 0;
-    cycle              = 0;
-    next_job           = 0;
-    oldest_job         = 0;
-    jobs_in_flight     = 0;
-    status_pending_job = -1;
-    jobs_completed     = 0;
-    jobs_started       = 0;
-    results_written    = 0;
-    write_errors_seen  = 0;
-    aborted_seen       = 0;
-    last_write_cycle   = -10;
-    back_to_back       = 0;
-    stat_model         = '0;
-    commit_wait_last   = 1'b0;
-    ready_percent      = 70;
-    latency_max        = 20;
-    error_percent      = 0;
+    errors                 = 0;
+    cycle                  = 0;
+    next_job               = 0;
+    oldest_job             = 0;
+    jobs_in_flight         = 0;
+    status_next_job        = 0;
+    status_outstanding     = 0;
+    status_outstanding_max = 0;
+    jobs_completed         = 0;
+    jobs_started           = 0;
+    results_written        = 0;
+    write_errors_seen      = 0;
+    aborted_seen           = 0;
+    last_write_cycle       = -10;
+    back_to_back           = 0;
+    stat_model             = '0;
+    commit_wait_last       = 1'b0;
+    ready_percent          = 70;
+    latency_max            = 20;
+    error_percent          = 0;
     for (int s = 0; s < RAYS; s++) free_slots.push_back(s);
     foreach (job_model[j])
     job_model[j] = '{default: 0, admitted_code: JOB_OK, status_addr: '0, result_base: '0};
@@ -584,6 +595,15 @@ module tb_result;
     run_job(9, JOB_OK, 1'b0, 1'b1, 200);
     drain(4000);
 
+    // Small jobs complete without waiting for each other's status responses
+    latency_max = 40;
+    for (int i = 0; i < 2 * JOBS; i++) run_job($urandom_range(0, 2), JOB_OK, 1'b0, 1'b0, 5);
+    drain(8000);
+    if (status_outstanding_max < 4) begin
+      fail($sformatf("at most %0d status writes outstanding", status_outstanding_max));
+    end
+    latency_max   = 20;
+
     // Stalled writes fill the done queue, then every slot drains
     ready_percent = 0;
     run_job(RAYS, JOB_OK, 1'b0, 1'b0, 50);
@@ -617,6 +637,7 @@ module tb_result;
 
     $display("jobs %0d, results %0d, write-error jobs %0d, aborted jobs %0d, back to back %0d",
              jobs_completed, results_written, write_errors_seen, aborted_seen, back_to_back);
+    $display("status writes outstanding at most %0d", status_outstanding_max);
     if (write_errors_seen == 0 || aborted_seen == 0) fail("error and abort codes not covered");
     if (errors == 0) begin
       $display("TEST PASSED");
