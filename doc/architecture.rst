@@ -288,15 +288,30 @@ job ready.
 ========================
 
 ``chf_rayq`` fetches descriptors in ring order into one of ``CFG.jobs`` job
-slots, allocated round-robin. It then reports, in this order:
+slots, allocated round-robin. Each fetch also takes the next entry of the
+completion table (``CFG.completions`` entries), and the entry index travels
+with the job and with each of its rays as ``completion``. A job slot is held
+until the job closes, which is when ``job_admitted`` is reported, while the
+completion entry is held until the job completes. ``chf_rayq_jobs`` keeps
+three pointers over the entries (next to take, next to close, oldest not
+completed) and the ring index of the oldest, so an entry's ring index is its
+distance from the oldest. A fetch waits while every job slot or every entry
+is held. ``chf_rayq`` then reports, in this order:
 
-* ``job_start`` when the descriptor has been read, with the status address
-  (descriptor address + 28) and the result array address,
-* ``admit`` for each admitted ray (slot, job, epoch slot, ray index), in ray
-  order,
-* ``job_admitted`` when the job admits no further ray, with the number
-  admitted and the code OK, ABORTED, DESC_ERROR or EPOCH_RETIRED,
+* ``job_start`` when the descriptor has been read, with the entry, the status
+  address (descriptor address + 28) and the result array address,
+* ``admit`` for each admitted ray (slot, entry, epoch slot, ray index), in
+  ray order,
+* ``job_admitted`` when the job closes, with the number admitted and the code
+  OK, ABORTED, DESC_ERROR or EPOCH_RETIRED,
 * ``job_abort`` if an abort reaches the job after ``job_admitted``.
+
+An ABORT that names a job in a job slot is matched against the slots' ring
+indices as before. One that names a closed job is found by its distance from
+the oldest entry, and the entry's abort flag is set and reported. The abort
+flags are kept per entry (``job_aborted``), because the scheduler looks up
+each ray's flag by its entry after the job slot has been given to a later
+job.
 
 Ray 0 of a job is never part of the burst walk. As soon as a descriptor
 has been read, and the job is neither failed nor aborted and has rays,
@@ -323,17 +338,44 @@ the new epoch is admitted five cycles after ``token_request_i``. Both paths
 share the two-cycle buffer read and the check stage, so the admission report
 and the record written to the slot are the same for either source.
 
-``chf_result`` keeps the admission record and the result of each slot and a
-done queue as deep as the number of slots. It writes each result as one
+``chf_result`` keeps the admission record (entry, epoch slot, ray index) and
+the result of each slot and a done queue as deep as the number of slots. It writes each result as one
 8-byte write at result array + 8 * index. When the write's response has
 returned it reports ``slot_free`` with the slot and its epoch slot, in the
 order of the responses, which frees the slot
 in ``chf_rayq``, clears its waiter records in ``chf_bcache`` and drops
-its reference in ``chf_epoch``. A job completes in job-slot order once its
-``job_admitted`` has arrived, all its admitted rays' results are written and
-their responses have returned: the status word is written, and after its
-response ``job_complete_o`` pulses, which frees the job slot and advances
-RING_HEAD.
+its reference in ``chf_epoch``.
+
+The completion table of ``chf_result`` holds, per entry, the status address,
+the result array address, the count of admitted rays whose result write has
+no response yet, the close code and the abort and write-error flags. Every
+field is written by its entry number, and the result base for a write is read
+by the entry number from the slot's admission record, so no step searches the
+table. The count rises at each ``admit`` and falls at each result write
+response. An issue pointer walks the entries in ring order and issues the
+status write of an entry that has closed and has a count of zero, at most one
+per cycle and without waiting for earlier status responses. The code is fixed
+when the write is issued. Status write responses return in order, and each
+completes the oldest entry, pulses ``job_complete_o`` (RING_HEAD and
+JOB_DONE in ``chf_regs``) and frees the entry in ``chf_rayq``.
+
+The following table gives the depth of the completion table in each build.
+The layout and formal builds have fewer rays, so fewer small jobs can be in
+flight, and their smaller tables save flops and proof state.
+
+======== ===== ===========
+Build    Rays  Entries
+======== ===== ===========
+full     256   32
+stripped 256   32
+layout   64    16
+formal   8     8
+======== ===== ===========
+
+A job's epoch reference is dropped when it closes (``job_unref``), and each of
+its rays keeps its own reference until its ``slot_free``, so releasing the
+job slot at close leaves the epoch reference counts of ``chf_epoch``
+unchanged.
 
 6 Epochs and tokens
 ===================

@@ -255,10 +255,14 @@ The following table gives the findings.
        epoch's job is not fetched and its first ray cannot be read ahead.
        The 16-cycle bound does not hold for it
      - High
-     - None in this release. The specification states the bound only for a
-       job among the four oldest not completed, and the README lists the
-       limit. A descriptor look-ahead beyond the job slots would remove it
-     - Known issue
+     - A job slot is released when the job closes, and completion is kept in
+       a completion table of 32 entries (full and stripped) with status
+       writes issued back to back. The bound holds with at most three older
+       jobs not closed and at most 31 older jobs not completed (interface
+       specification, sections 3.2 and 5.1). Beyond 31, descriptor fetch
+       waits for a completion
+     - ``dv/unit/result``, ``dv/unit/rayq``, ``overlap_commit``. The
+       top-level tests of many small admitted jobs are not yet in the suite
    * - A3
      - With one live epoch, three reserved slots stay empty, so a steady run
        has at most 253 rays in flight against the 256 of the requirement
