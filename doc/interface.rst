@@ -174,9 +174,8 @@ flight is therefore among the oldest 32 jobs not completed in the full and
 stripped builds.
 
 Status writes are issued in ring order, and the status write of a job can be
-issued before the response to the status write of the job before it. Jobs
-complete in ring order at the responses to their status writes, one per
-response.
+issued before the response to the status write of the job before it. A job
+completes at the response to its own status write.
 
 Clearing CONTROL.ENABLE stops further descriptor fetches. Jobs already fetched
 run to completion.
