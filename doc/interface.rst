@@ -169,9 +169,7 @@ formal    8
 
 A descriptor is fetched only while a job slot and a completion entry are both
 free. When every completion entry is held, descriptor fetch waits until the
-oldest job completes, and jobs already fetched are not affected. Every job in
-flight is therefore among the oldest 32 jobs not completed in the full and
-stripped builds.
+oldest job completes, and jobs already fetched are not affected.
 
 Status writes are issued in ring order, and the status write of a job can be
 issued before the response to the status write of the job before it. A job
@@ -856,8 +854,8 @@ Status writes of different jobs                 Ring order, without waiting for 
                                                 to the previous one
 Completion table full at a descriptor fetch     The fetch waits for the oldest job to complete
 ABORT of a closed job not yet completed         Its rays in flight finish ABORTED, and the job
-                                                completes ABORTED unless its status write has
-                                                been issued
+                                                takes ABORTED by the precedence of section 4.1
+                                                unless its status write has been issued
 Two epochs ready to retire in one cycle         Reported one cycle apart, older first
 Slot released behind an older live epoch        The slot can take a new epoch, and the
                                                 retirement is reported after the older one's
