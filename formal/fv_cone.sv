@@ -5,11 +5,11 @@
 module fv_cone
   import chf_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           fold_valid_i,
-    input fold_t                          fold_i,
-    input epoch_params_t [MAX_EPOCHS-1:0] params_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          fold_valid_i,
+    input fold_t                         fold_i,
+    input cone_params_t [MAX_EPOCHS-1:0] params_i
 );
 
   localparam chf_cfg_t CFG = CHF_CFG_FORMAL;

@@ -514,6 +514,34 @@ package chf_pkg;
   } epoch_state_e;
 
   // ==========================================================================
+  // Unit parameter views
+  // ==========================================================================
+
+  // The instance views box_view_t and xform_view_t are kept with the
+  // instance record. These take one entry per epoch slot.
+
+  // Fold view, with the blend radius modulo 2^20
+  typedef struct packed {
+    logic [19:0] blend_radius;
+    fix_t        blend_factor;
+  } fold_params_t;
+
+  // Cone view
+  typedef struct packed {
+    cone_k_t     k;
+    eps_t        epsilon;
+    logic [15:0] step_limit;
+    step_scale_t step_scale;
+  } cone_params_t;
+
+  // Cache view, without the address bits that the cache ignores
+  typedef struct packed {
+    logic [ADDR_W-1:1]                  ind_base;
+    logic [ADDR_W-1:$clog2(BEAT_BYTES)] ind_inval_base;
+    logic [15:0]                        ind_inval_lines;
+  } cache_params_t;
+
+  // ==========================================================================
   // AXI4 and AXI4-Lite
   // ==========================================================================
 

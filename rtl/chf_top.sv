@@ -58,6 +58,9 @@ module chf_top
   logic                                    retire_valid;
   seq_t                                    retire_seq;
   epoch_params_t [   MAX_EPOCHS-1:0]       params;
+  fold_params_t  [   MAX_EPOCHS-1:0]       fold_params;
+  cone_params_t  [   MAX_EPOCHS-1:0]       cone_params;
+  cache_params_t [   MAX_EPOCHS-1:0]       cache_params;
   logic                                    lookup_valid;
   seq_t                                    lookup_seq;
   epoch_state_e                            lookup_state;
@@ -65,9 +68,9 @@ module chf_top
   logic                                    token_request;
   epoch_t                                  token_epoch;
   inst_t                                   box_token_index;
-  inst_record_t                            box_token_record;
+  box_view_t                               box_token_view;
   inst_t                                   xform_token_index;
-  inst_record_t                            xform_token_record;
+  xform_view_t                             xform_token_view;
   inst_t                                   cache_token_index;
   inval_entry_t                            cache_token_inval;
 
@@ -190,45 +193,48 @@ module chf_top
   chf_epoch #(
       .CFG(CFG)
   ) u_epoch (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .staging_i           (staging),
-      .record_read_o       (record_read),
-      .record_index_o      (record_index),
-      .record_i            (record),
-      .commit_i            (commit),
-      .staging_busy_o      (staging_busy),
-      .commit_pending_o    (commit_pending),
-      .current_seq_o       (current_seq),
-      .retire_valid_o      (retire_valid),
-      .retire_seq_o        (retire_seq),
-      .params_o            (params),
-      .ring_log2_i         (ring_log2),
-      .ring_tail_i         (ring_tail),
-      .fetch_ptr_i         (fetch_ptr),
-      .job_fetched_i       (job_fetched),
-      .lookup_valid_i      (lookup_valid),
-      .lookup_seq_i        (lookup_seq),
-      .lookup_state_o      (lookup_state),
-      .lookup_slot_o       (lookup_slot),
-      .ray_admit_i         (ray_admit),
-      .ray_admit_epoch_i   (ray_admit_epoch),
-      .ray_free_i          (slot_free_valid),
-      .ray_free_epoch_i    (slot_free_epoch),
-      .job_ref_i           (job_ref),
-      .job_ref_epoch_i     (job_ref_epoch),
-      .job_unref_i         (job_unref),
-      .job_unref_epoch_i   (job_unref_epoch),
-      .token_request_o     (token_request),
-      .token_epoch_o       (token_epoch),
-      .token_done_valid_i  (token_done_valid),
-      .token_done_i        (token_done),
-      .box_token_index_i   (box_token_index),
-      .box_token_record_o  (box_token_record),
-      .xform_token_index_i (xform_token_index),
-      .xform_token_record_o(xform_token_record),
-      .cache_token_index_i (cache_token_index),
-      .cache_token_inval_o (cache_token_inval)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .staging_i          (staging),
+      .record_read_o      (record_read),
+      .record_index_o     (record_index),
+      .record_i           (record),
+      .commit_i           (commit),
+      .staging_busy_o     (staging_busy),
+      .commit_pending_o   (commit_pending),
+      .current_seq_o      (current_seq),
+      .retire_valid_o     (retire_valid),
+      .retire_seq_o       (retire_seq),
+      .params_o           (params),
+      .fold_params_o      (fold_params),
+      .cone_params_o      (cone_params),
+      .cache_params_o     (cache_params),
+      .ring_log2_i        (ring_log2),
+      .ring_tail_i        (ring_tail),
+      .fetch_ptr_i        (fetch_ptr),
+      .job_fetched_i      (job_fetched),
+      .lookup_valid_i     (lookup_valid),
+      .lookup_seq_i       (lookup_seq),
+      .lookup_state_o     (lookup_state),
+      .lookup_slot_o      (lookup_slot),
+      .ray_admit_i        (ray_admit),
+      .ray_admit_epoch_i  (ray_admit_epoch),
+      .ray_free_i         (slot_free_valid),
+      .ray_free_epoch_i   (slot_free_epoch),
+      .job_ref_i          (job_ref),
+      .job_ref_epoch_i    (job_ref_epoch),
+      .job_unref_i        (job_unref),
+      .job_unref_epoch_i  (job_unref_epoch),
+      .token_request_o    (token_request),
+      .token_epoch_o      (token_epoch),
+      .token_done_valid_i (token_done_valid),
+      .token_done_i       (token_done),
+      .box_token_index_i  (box_token_index),
+      .box_token_view_o   (box_token_view),
+      .xform_token_index_i(xform_token_index),
+      .xform_token_view_o (xform_token_view),
+      .cache_token_index_i(cache_token_index),
+      .cache_token_inval_o(cache_token_inval)
   );
 
   // ==========================================================================
@@ -327,16 +333,16 @@ module chf_top
   chf_box #(
       .CFG(CFG)
   ) u_box (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .issue_valid_i (issue_valid),
-      .issue_i       (issue),
-      .credit_o      (credit),
-      .pass_valid_o  (pass_valid),
-      .pass_o        (pass),
-      .token_index_o (box_token_index),
-      .token_record_i(box_token_record),
-      .stat_o        (box_stat)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .issue_valid_i(issue_valid),
+      .issue_i      (issue),
+      .credit_o     (credit),
+      .pass_valid_o (pass_valid),
+      .pass_o       (pass),
+      .token_index_o(box_token_index),
+      .token_view_i (box_token_view),
+      .stat_o       (box_stat)
   );
 
   // ==========================================================================
@@ -346,14 +352,14 @@ module chf_top
   chf_xform #(
       .CFG(CFG)
   ) u_xform (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .pass_valid_i  (pass_valid),
-      .pass_i        (pass),
-      .grid_valid_o  (grid_valid),
-      .grid_o        (grid),
-      .token_index_o (xform_token_index),
-      .token_record_i(xform_token_record)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .pass_valid_i (pass_valid),
+      .pass_i       (pass),
+      .grid_valid_o (grid_valid),
+      .grid_o       (grid),
+      .token_index_o(xform_token_index),
+      .token_view_i (xform_token_view)
   );
 
   // ==========================================================================
@@ -369,7 +375,7 @@ module chf_top
       .grid_i            (grid),
       .sample_valid_o    (sample_valid),
       .sample_o          (sample),
-      .params_i          (params),
+      .params_i          (cache_params),
       .atlas_base_i      (atlas_base),
       .token_index_o     (cache_token_index),
       .token_inval_i     (cache_token_inval),
@@ -415,7 +421,7 @@ module chf_top
       .rst_ni      (rst_n),
       .dist_valid_i(distance_valid),
       .dist_i      (distance),
-      .params_i    (params),
+      .params_i    (fold_params),
       .fold_valid_o(fold_valid),
       .fold_o      (fold)
   );
@@ -431,7 +437,7 @@ module chf_top
       .rst_ni           (rst_n),
       .fold_valid_i     (fold_valid),
       .fold_i           (fold),
-      .params_i         (params),
+      .params_i         (cone_params),
       .writeback_valid_o(writeback_valid),
       .writeback_o      (writeback),
       .finish_valid_o   (finish_valid),

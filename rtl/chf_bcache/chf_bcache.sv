@@ -14,7 +14,7 @@ module chf_bcache
     input grid_pass_t grid_i,
     output logic sample_valid_o,
     output sample_pass_t sample_o,
-    input epoch_params_t [MAX_EPOCHS-1:0] params_i,
+    input cache_params_t [MAX_EPOCHS-1:0] params_i,
     input addr_t atlas_base_i,
     output inst_t token_index_o,
     input inval_entry_t token_inval_i,

@@ -22,7 +22,7 @@ module chf_bcache_ind
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
     input  grid_pass_t                                               grid_i,
-    input  epoch_params_t [ MAX_EPOCHS-1:0]                          params_i,
+    input  cache_params_t [ MAX_EPOCHS-1:0]                          params_i,
     input  logic                                                     lookup_valid_i,
     input  logic                                                     read_valid_i,
     input  logic          [      LANES-1:0]                          read_lane_valid_i,
@@ -89,9 +89,9 @@ module chf_bcache_ind
   logic [      15:0]                inval_lines_in;
   logic                             range_q;
 
-  assign ind_base_in    = params_i[grid_i.side.epoch].scalars.ind_base[ADDR_W-1:1];
-  assign inval_base_in  = params_i[grid_i.side.epoch].scalars.ind_inval_base[ADDR_W-1:OFFSET_W];
-  assign inval_lines_in = params_i[grid_i.side.epoch].scalars.ind_inval_lines;
+  assign ind_base_in    = params_i[grid_i.side.epoch].ind_base;
+  assign inval_base_in  = params_i[grid_i.side.epoch].ind_inval_base;
+  assign inval_lines_in = params_i[grid_i.side.epoch].ind_inval_lines;
 
   // Entries are 16 bits, so the sum starts at bit 1 and IND_BASE bit 0 drops
   always_ff @(posedge clk_i) begin
@@ -315,7 +315,7 @@ module chf_bcache_ind
   // ==========================================================================
 
   logic unused_ind;
-  assign unused_ind = ^{tag_bypass, params_i, grid_i};
+  assign unused_ind = ^{tag_bypass, grid_i};
 
   // ==========================================================================
   // Assertions

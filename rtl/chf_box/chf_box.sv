@@ -7,16 +7,16 @@ module chf_box
 #(
     parameter chf_cfg_t CFG = CHF_CFG
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               issue_valid_i,
-    input  issue_t             issue_i,
-    output logic         [1:0] credit_o,
-    output logic               pass_valid_o,
-    output pass_t              pass_o,
-    output inst_t              token_index_o,
-    input  inst_record_t       token_record_i,
-    output box_stat_t          stat_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            issue_valid_i,
+    input  issue_t          issue_i,
+    output logic      [1:0] credit_o,
+    output logic            pass_valid_o,
+    output pass_t           pass_o,
+    output inst_t           token_index_o,
+    input  box_view_t       token_view_i,
+    output box_stat_t       stat_o
 );
 
   // ==========================================================================
@@ -130,7 +130,7 @@ module chf_box
       .inst_i       (issue_i.inst),
       .token_index_i(issue_i.side.token_index),
       .token_index_o(token_index_o),
-      .token_view_i (box_view(token_record_i)),
+      .token_view_i (token_view_i),
       .read_data_o  (table_view)
   );
 

@@ -11,7 +11,7 @@ module chf_cone
     input logic rst_ni,
     input logic fold_valid_i,
     input fold_t fold_i,
-    input epoch_params_t [MAX_EPOCHS-1:0] params_i,
+    input cone_params_t [MAX_EPOCHS-1:0] params_i,
     output logic writeback_valid_o,
     output writeback_t writeback_o,
     output logic finish_valid_o,
@@ -198,7 +198,7 @@ module chf_cone
       .rst_ni   (rst_ni),
       .valid_i  (fold_valid_i),
       .a_i      (fold_i.side.t),
-      .b_i      (params_i[fold_i.side.epoch].scalars.epsilon),
+      .b_i      (params_i[fold_i.side.epoch].epsilon),
       .valid_o  (threshold_valid),
       .product_o(threshold_product)
   );
@@ -212,7 +212,7 @@ module chf_cone
       .rst_ni   (rst_ni),
       .valid_i  (fold_valid_i),
       .a_i      (fold_i.distance[30:0]),
-      .b_i      (params_i[fold_i.side.epoch].scalars.step_scale),
+      .b_i      (params_i[fold_i.side.epoch].step_scale),
       .valid_o  (advance_valid),
       .product_o(advance_product)
   );
@@ -295,7 +295,7 @@ module chf_cone
   logic         early_valid_q;
 
   assign early_lit = front_q.t_next > {1'b0, front_q.entry.tmax};
-  assign limit_raw = params_i[front_q.entry.epoch].scalars.step_limit;
+  assign limit_raw = params_i[front_q.entry.epoch].step_limit;
   assign limit     = (limit_raw == '0) ? 17'd1 : 17'(limit_raw);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -482,7 +482,7 @@ module chf_cone
       .rst_ni   (rst_ni),
       .valid_i  (root_valid),
       .a_i      (root),
-      .b_i      (params_i[root_side.epoch].scalars.k),
+      .b_i      (params_i[root_side.epoch].k),
       .valid_o  (lift_valid),
       .product_o(lift)
   );
@@ -674,10 +674,8 @@ module chf_cone
     aperture_entry_q <= last.aperture;
   end
 
-  // Parameters other than epsilon, step scale, step limit and k
   logic unused_bits;
   assign unused_bits = ^{
-    params_i,
     last.epoch,
     last.simple,
     threshold_product[15:0],

@@ -20,6 +20,9 @@ module chf_epoch
     output logic retire_valid_o,
     output seq_t retire_seq_o,
     output epoch_params_t [MAX_EPOCHS-1:0] params_o,
+    output fold_params_t [MAX_EPOCHS-1:0] fold_params_o,
+    output cone_params_t [MAX_EPOCHS-1:0] cone_params_o,
+    output cache_params_t [MAX_EPOCHS-1:0] cache_params_o,
     input logic [4:0] ring_log2_i,
     input logic [15:0] ring_tail_i,
     input logic [15:0] fetch_ptr_i,
@@ -41,9 +44,9 @@ module chf_epoch
     input logic token_done_valid_i,
     input token_done_t token_done_i,
     input inst_t box_token_index_i,
-    output inst_record_t box_token_record_o,
+    output box_view_t box_token_view_o,
     input inst_t xform_token_index_i,
-    output inst_record_t xform_token_record_o,
+    output xform_view_t xform_token_view_o,
     input inst_t cache_token_index_i,
     output inval_entry_t cache_token_inval_o
 );
@@ -304,42 +307,6 @@ module chf_epoch
   box_view_t   box_copy_q    [INSTANCES];
   xform_view_t xform_copy_q  [INSTANCES];
 
-  function automatic inst_record_t box_record(box_view_t view);
-    inst_record_t record;
-    record            = '0;
-    record.box_min_x  = view.box_min_x;
-    record.box_min_y  = view.box_min_y;
-    record.box_min_z  = view.box_min_z;
-    record.box_max_x  = view.box_max_x;
-    record.box_max_y  = view.box_max_y;
-    record.box_max_z  = view.box_max_z;
-    record.margin     = view.margin;
-    record.ind_offset = view.ind_offset;
-    record.dist_scale = view.dist_scale;
-    return record;
-  endfunction
-
-  function automatic inst_record_t xform_record(xform_view_t view);
-    inst_record_t record;
-    record             = '0;
-    record.m00         = view.m00;
-    record.m01         = view.m01;
-    record.m02         = view.m02;
-    record.m10         = view.m10;
-    record.m11         = view.m11;
-    record.m12         = view.m12;
-    record.m20         = view.m20;
-    record.m21         = view.m21;
-    record.m22         = view.m22;
-    record.translate_x = view.translate_x;
-    record.translate_y = view.translate_y;
-    record.translate_z = view.translate_z;
-    record.grid_log2_x = view.grid_log2_x;
-    record.grid_log2_y = view.grid_log2_y;
-    record.grid_log2_z = view.grid_log2_z;
-    return record;
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_active_q <= 1'b0;
@@ -391,18 +358,40 @@ module chf_epoch
     end
   end
 
-  assign staging_busy_o       = pending_q || (tokens_busy_q != '0);
-  assign commit_pending_o     = pending_q;
-  assign current_seq_o        = current_q;
-  assign retire_valid_o       = retire_valid_q;
-  assign retire_seq_o         = retire_seq_q;
-  assign token_request_o      = token_request_q;
-  assign token_epoch_o        = token_epoch_q;
+  // Unit views
+  always_comb begin
+    fold_params_o  = '0;
+    cone_params_o  = '0;
+    cache_params_o = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      // A build without smooth blending gives the fold a zero view, which
+      // chf_fold checks, so that the fold reads every bit it is given
+      if (CFG.smooth_blend) begin
+        fold_params_o[s].blend_radius = scalars_q[s].blend_radius[19:0];
+        fold_params_o[s].blend_factor = scalars_q[s].blend_factor;
+      end
+      cone_params_o[s].k                = scalars_q[s].k;
+      cone_params_o[s].epsilon          = scalars_q[s].epsilon;
+      cone_params_o[s].step_limit       = scalars_q[s].step_limit;
+      cone_params_o[s].step_scale       = scalars_q[s].step_scale;
+      cache_params_o[s].ind_base        = scalars_q[s].ind_base[ADDR_W-1:1];
+      cache_params_o[s].ind_inval_base  = scalars_q[s].ind_inval_base[ADDR_W-1:$clog2(BEAT_BYTES)];
+      cache_params_o[s].ind_inval_lines = scalars_q[s].ind_inval_lines;
+    end
+  end
+
+  assign staging_busy_o      = pending_q || (tokens_busy_q != '0);
+  assign commit_pending_o    = pending_q;
+  assign current_seq_o       = current_q;
+  assign retire_valid_o      = retire_valid_q;
+  assign retire_seq_o        = retire_seq_q;
+  assign token_request_o     = token_request_q;
+  assign token_epoch_o       = token_epoch_q;
 
   // The staging bank cannot change while tokens are in flight
-  assign box_token_record_o   = box_record(box_copy_q[box_token_index_i]);
-  assign xform_token_record_o = xform_record(xform_copy_q[xform_token_index_i]);
-  assign cache_token_inval_o  = staging_i.inval[cache_token_index_i];
+  assign box_token_view_o    = box_copy_q[box_token_index_i];
+  assign xform_token_view_o  = xform_copy_q[xform_token_index_i];
+  assign cache_token_inval_o = staging_i.inval[cache_token_index_i];
 
   // ==========================================================================
   // Assertions

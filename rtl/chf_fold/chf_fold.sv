@@ -11,7 +11,7 @@ module chf_fold
     input logic rst_ni,
     input logic dist_valid_i,
     input dist_pass_t dist_i,
-    input epoch_params_t [MAX_EPOCHS-1:0] params_i,
+    input fold_params_t [MAX_EPOCHS-1:0] params_i,
     output logic fold_valid_o,
     output fold_t fold_o
 );
@@ -388,8 +388,8 @@ module chf_fold
         .valid_i   (accum_last),
         .minimum_i (accum_minimum_q),
         .second_i  (accum_second),
-        .radius_i  (params_i[accum_group_q.side.epoch].scalars.blend_radius),
-        .factor_i  (params_i[accum_group_q.side.epoch].scalars.blend_factor),
+        .radius_i  (params_i[accum_group_q.side.epoch].blend_radius),
+        .factor_i  (params_i[accum_group_q.side.epoch].blend_factor),
         .valid_o   (blend_valid),
         .distance_o(blended)
     );
@@ -412,7 +412,7 @@ module chf_fold
     end
 
     logic unused_bits;
-    assign unused_bits = ^{params_i, blend_fold.distance};
+    assign unused_bits = ^blend_fold.distance;
 
 `ifndef SYNTHESIS
     a_blend_aligned :
@@ -424,7 +424,13 @@ module chf_fold
     assign fold_o       = accum_fold;
 
     logic unused_bits;
-    assign unused_bits = ^{params_i, stored.second, start_second, write_entry.second};
+    assign unused_bits = ^{stored.second, start_second, write_entry.second};
+
+`ifndef SYNTHESIS
+    a_no_blend_params :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) params_i == '0)
+    else $error("chf_fold: blend parameters given to a build without smooth blending");
+`endif
   end
 
   // ==========================================================================

@@ -7,13 +7,13 @@ module chf_fold_blend
 #(
     parameter int unsigned LATENCY = 7
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic valid_i,
-    input  fix_t minimum_i,
-    input  fix_t second_i,
-    input  fix_t radius_i,
-    input  fix_t factor_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+    input fix_t minimum_i,
+    input fix_t second_i,
+    input logic [19:0] radius_i,
+    input fix_t factor_i,
     output logic valid_o,
     output fix_t distance_o
 );
@@ -23,7 +23,7 @@ module chf_fold_blend
   // ==========================================================================
 
   // D = m1 - floor(Z * Z * Q / 2^32) with Z = max(R - (m2 - m1), 0). R is
-  // taken modulo 2^20, below which the specification keeps it. A result
+  // the radius modulo 2^20, below which the specification keeps it. A result
   // below -2^31 is given as -2^31, which is a shadow step just as the exact
   // value would be.
   localparam int unsigned STAGES = 7;
@@ -52,7 +52,7 @@ module chf_fold_blend
   logic        [19:0] overlap_q;
   logic        [31:0] factor_q;
 
-  assign overlap = 34'(radius_i[19:0]) + 34'(minimum_i) - 34'(second_i);
+  assign overlap = 34'(radius_i) + 34'(minimum_i) - 34'(second_i);
 
   always_ff @(posedge clk_i) begin
     overlap_q <= overlap[33] ? '0 : overlap[19:0];
@@ -156,7 +156,7 @@ module chf_fold_blend
   end
 
   logic unused_bits;
-  assign unused_bits = ^{radius_i[31:20], overlap[32:20], part_00_q[15:0], sum_16_q[15:0]};
+  assign unused_bits = ^{overlap[32:20], part_00_q[15:0], sum_16_q[15:0]};
 
   // ==========================================================================
   // Assertions

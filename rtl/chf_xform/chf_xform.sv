@@ -7,14 +7,14 @@ module chf_xform
 #(
     parameter chf_cfg_t CFG = CHF_CFG
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         pass_valid_i,
-    input  pass_t        pass_i,
-    output logic         grid_valid_o,
-    output grid_pass_t   grid_o,
-    output inst_t        token_index_o,
-    input  inst_record_t token_record_i
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        pass_valid_i,
+    input  pass_t       pass_i,
+    output logic        grid_valid_o,
+    output grid_pass_t  grid_o,
+    output inst_t       token_index_o,
+    input  xform_view_t token_view_i
 );
 
   // ==========================================================================
@@ -83,7 +83,7 @@ module chf_xform
       .inst_i       (table_inst),
       .token_index_i(pass_i.side.token_index),
       .token_index_o(token_index_o),
-      .token_view_i (xform_view(token_record_i)),
+      .token_view_i (token_view_i),
       .read_data_o  (table_view)
   );
 

@@ -111,7 +111,7 @@ module bcache_scenario
   grid_pass_t                     grid;
   logic                           sample_valid;
   sample_pass_t                   sample;
-  epoch_params_t [MAX_EPOCHS-1:0] params;
+  cache_params_t [MAX_EPOCHS-1:0] params;
   inst_t                          token_index;
   logic                           token_done_valid;
   token_done_t                    token_done;
@@ -478,8 +478,7 @@ module bcache_scenario
     end
     for (int e = 0; e < MAX_EPOCHS; e++) begin
       params[e] = '0;
-      params[e].live = 1'b1;
-      params[e].scalars.ind_base = TABLE_BASE;
+      params[e].ind_base = TABLE_BASE[31:1];
     end
     grid_valid = 1'b0;
     grid = '0;

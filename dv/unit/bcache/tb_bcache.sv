@@ -47,7 +47,7 @@ module tb_bcache;
   grid_pass_t                     grid;
   logic                           sample_valid;
   sample_pass_t                   sample;
-  epoch_params_t [MAX_EPOCHS-1:0] params;
+  cache_params_t [MAX_EPOCHS-1:0] params;
   inst_t                          token_index;
   inval_entry_t                   token_inval;
   logic                           token_done_valid;
@@ -1000,10 +1000,9 @@ module tb_bcache;
     end
     for (int e = 0; e < MAX_EPOCHS; e++) begin
       params[e] = '0;
-      params[e].live = 1'b1;
-      params[e].scalars.ind_base = TABLE_BASE[e%2];
-      params[e].scalars.ind_inval_base = TABLE_BASE[e%2];
-      params[e].scalars.ind_inval_lines = 16'(TABLE_ENTRIES / 16);
+      params[e].ind_base = TABLE_BASE[e%2][31:1];
+      params[e].ind_inval_base = TABLE_BASE[e%2][31:5];
+      params[e].ind_inval_lines = 16'(TABLE_ENTRIES / 16);
     end
     inval_list = '0;
     grid_valid = 1'b0;

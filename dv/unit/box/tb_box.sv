@@ -15,30 +15,30 @@ module tb_box;
   // Device under test
   // ==========================================================================
 
-  logic               clk;
-  logic               rst_n;
-  logic               issue_valid;
-  issue_t             issue;
-  logic         [1:0] credit;
-  logic               pass_valid;
-  pass_t              pass;
-  inst_t              token_index;
-  inst_record_t       token_record;
-  box_stat_t          stat;
+  logic            clk;
+  logic            rst_n;
+  logic            issue_valid;
+  issue_t          issue;
+  logic      [1:0] credit;
+  logic            pass_valid;
+  pass_t           pass;
+  inst_t           token_index;
+  box_view_t       token_view;
+  box_stat_t       stat;
 
   chf_box #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .issue_valid_i (issue_valid),
-      .issue_i       (issue),
-      .credit_o      (credit),
-      .pass_valid_o  (pass_valid),
-      .pass_o        (pass),
-      .token_index_o (token_index),
-      .token_record_i(token_record),
-      .stat_o        (stat)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .issue_valid_i(issue_valid),
+      .issue_i      (issue),
+      .credit_o     (credit),
+      .pass_valid_o (pass_valid),
+      .pass_o       (pass),
+      .token_index_o(token_index),
+      .token_view_i (token_view),
+      .stat_o       (stat)
   );
 
   initial begin
@@ -54,7 +54,7 @@ module tb_box;
   inst_record_t staging    [ INSTANCES];
   box_view_t    table_model[MAX_EPOCHS] [INSTANCES];
 
-  assign token_record = staging[token_index];
+  assign token_view = box_view(staging[token_index]);
 
   function automatic fix_t random_word();
     return fix_t'($urandom());

@@ -22,14 +22,14 @@ module tb_cone;
   // Device
   // ==========================================================================
 
-  logic                           fold_valid;
-  fold_t                          fold;
-  epoch_params_t [MAX_EPOCHS-1:0] params;
-  logic                           writeback_valid;
-  writeback_t                     writeback;
-  logic                           finish_valid;
-  finish_t                        finish;
-  cone_stat_t                     stat;
+  logic                          fold_valid;
+  fold_t                         fold;
+  cone_params_t [MAX_EPOCHS-1:0] params;
+  logic                          writeback_valid;
+  writeback_t                    writeback;
+  logic                          finish_valid;
+  finish_t                       finish;
+  cone_stat_t                    stat;
 
   chf_cone #(
       .CFG(CFG)
@@ -125,7 +125,7 @@ module tb_cone;
   // One fold record through the rules of the cone step
   function automatic expect_t model(input fold_t record, inout ray_t ray);
     expect_t         result;
-    scalars_t        scalars;
+    cone_params_t    scalars;
     longint          d;
     longint unsigned t;
     longint unsigned steps;
@@ -137,7 +137,7 @@ module tb_cone;
     longint unsigned t_next;
     longint unsigned limit;
 
-    scalars = params[record.side.epoch].scalars;
+    scalars = params[record.side.epoch];
     d = longint'(record.distance);
     t = 64'(record.side.t);
     steps = ray.first_step ? 0 : ray.steps;
@@ -293,8 +293,8 @@ module tb_cone;
     longint          d;
     longint unsigned dp;
     longint unsigned threshold;
-    scalars_t        scalars;
-    scalars = params[ray.epoch].scalars;
+    cone_params_t    scalars;
+    scalars = params[ray.epoch];
     dp = ray.previous;
     case ($urandom_range(
         17
@@ -458,21 +458,19 @@ module tb_cone;
     // Epochs: small epsilon and long rays, epsilon 0 with LIMIT 0, short rays, random
     params = '0;
     for (int e = 0; e < MAX_EPOCHS; e++) begin
-      params[e].live = 1'b1;
-      params[e].seq = seq_t'(e + 1);
-      params[e].scalars.k = 16'($urandom());
-      params[e].scalars.epsilon = 16'($urandom_range(255));
-      params[e].scalars.step_limit = 16'd1000;
-      params[e].scalars.step_scale = 16'($urandom_range(65535, 16384));
+      params[e].k = 16'($urandom());
+      params[e].epsilon = 16'($urandom_range(255));
+      params[e].step_limit = 16'd1000;
+      params[e].step_scale = 16'($urandom_range(65535, 16384));
     end
-    params[1].scalars.epsilon = '0;
-    params[1].scalars.step_limit = '0;
-    params[1].scalars.k = 16'hFFFF;
-    params[2].scalars.epsilon = 16'($urandom());
-    params[2].scalars.step_limit = 16'd5;
-    params[2].scalars.step_scale = 16'hFFFF;
-    params[3].scalars.step_limit = 16'($urandom_range(64));
-    params[3].scalars.k = 16'($urandom_range(300));
+    params[1].epsilon = '0;
+    params[1].step_limit = '0;
+    params[1].k = 16'hFFFF;
+    params[2].epsilon = 16'($urandom());
+    params[2].step_limit = 16'd5;
+    params[2].step_scale = 16'hFFFF;
+    params[3].step_limit = 16'($urandom_range(64));
+    params[3].k = 16'($urandom_range(300));
 
     for (int slot = 0; slot < CFG.rays; slot++) rays[slot] = '{default: 0};
 

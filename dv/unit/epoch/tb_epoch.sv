@@ -32,6 +32,9 @@ module tb_epoch;
   logic                           retire_valid;
   seq_t                           retire_seq;
   epoch_params_t [MAX_EPOCHS-1:0] params;
+  fold_params_t  [MAX_EPOCHS-1:0] fold_params;
+  cone_params_t  [MAX_EPOCHS-1:0] cone_params;
+  cache_params_t [MAX_EPOCHS-1:0] cache_params;
   logic          [           4:0] ring_log2;
   logic          [          15:0] ring_tail;
   logic          [          15:0] fetch_ptr;
@@ -53,9 +56,9 @@ module tb_epoch;
   logic                           token_done_valid;
   token_done_t                    token_done;
   inst_t                          box_index;
-  inst_record_t                   box_record;
+  box_view_t                      box_view_out;
   inst_t                          xform_index;
-  inst_record_t                   xform_record;
+  xform_view_t                    xform_view_out;
   inst_t                          cache_index;
   inval_entry_t                   cache_inval;
 
@@ -67,45 +70,48 @@ module tb_epoch;
   chf_epoch #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .staging_i           (staging),
-      .record_read_o       (record_read),
-      .record_index_o      (record_index),
-      .record_i            (record),
-      .commit_i            (commit),
-      .staging_busy_o      (staging_busy),
-      .commit_pending_o    (commit_pending),
-      .current_seq_o       (current_seq),
-      .retire_valid_o      (retire_valid),
-      .retire_seq_o        (retire_seq),
-      .params_o            (params),
-      .ring_log2_i         (ring_log2),
-      .ring_tail_i         (ring_tail),
-      .fetch_ptr_i         (fetch_ptr),
-      .job_fetched_i       (job_fetched),
-      .lookup_valid_i      (lookup_valid),
-      .lookup_seq_i        (lookup_seq),
-      .lookup_state_o      (lookup_state),
-      .lookup_slot_o       (lookup_slot),
-      .ray_admit_i         (ray_admit),
-      .ray_admit_epoch_i   (ray_admit_epoch),
-      .ray_free_i          (ray_free),
-      .ray_free_epoch_i    (ray_free_epoch),
-      .job_ref_i           (job_ref),
-      .job_ref_epoch_i     (job_ref_epoch),
-      .job_unref_i         (job_unref),
-      .job_unref_epoch_i   (job_unref_epoch),
-      .token_request_o     (token_request),
-      .token_epoch_o       (token_epoch),
-      .token_done_valid_i  (token_done_valid),
-      .token_done_i        (token_done),
-      .box_token_index_i   (box_index),
-      .box_token_record_o  (box_record),
-      .xform_token_index_i (xform_index),
-      .xform_token_record_o(xform_record),
-      .cache_token_index_i (cache_index),
-      .cache_token_inval_o (cache_inval)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .staging_i          (staging),
+      .record_read_o      (record_read),
+      .record_index_o     (record_index),
+      .record_i           (record),
+      .commit_i           (commit),
+      .staging_busy_o     (staging_busy),
+      .commit_pending_o   (commit_pending),
+      .current_seq_o      (current_seq),
+      .retire_valid_o     (retire_valid),
+      .retire_seq_o       (retire_seq),
+      .params_o           (params),
+      .fold_params_o      (fold_params),
+      .cone_params_o      (cone_params),
+      .cache_params_o     (cache_params),
+      .ring_log2_i        (ring_log2),
+      .ring_tail_i        (ring_tail),
+      .fetch_ptr_i        (fetch_ptr),
+      .job_fetched_i      (job_fetched),
+      .lookup_valid_i     (lookup_valid),
+      .lookup_seq_i       (lookup_seq),
+      .lookup_state_o     (lookup_state),
+      .lookup_slot_o      (lookup_slot),
+      .ray_admit_i        (ray_admit),
+      .ray_admit_epoch_i  (ray_admit_epoch),
+      .ray_free_i         (ray_free),
+      .ray_free_epoch_i   (ray_free_epoch),
+      .job_ref_i          (job_ref),
+      .job_ref_epoch_i    (job_ref_epoch),
+      .job_unref_i        (job_unref),
+      .job_unref_epoch_i  (job_unref_epoch),
+      .token_request_o    (token_request),
+      .token_epoch_o      (token_epoch),
+      .token_done_valid_i (token_done_valid),
+      .token_done_i       (token_done),
+      .box_token_index_i  (box_index),
+      .box_token_view_o   (box_view_out),
+      .xform_token_index_i(xform_index),
+      .xform_token_view_o (xform_view_out),
+      .cache_token_index_i(cache_index),
+      .cache_token_inval_o(cache_inval)
   );
 
   int unsigned errors;
@@ -172,6 +178,35 @@ module tb_epoch;
   function automatic bit any_slot_free();
     for (int s = 0; s < SLOTS; s++) if (!slot_used[s]) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Unit views of the scalars. The fold takes the low 20 bits of the radius,
+  // and a build without smooth blending gives it zero.
+  function automatic fold_params_t expected_fold(scalars_t scalars);
+    fold_params_t view;
+    view = '0;
+    if (CFG.smooth_blend) begin
+      view.blend_radius = scalars.blend_radius[19:0];
+      view.blend_factor = scalars.blend_factor;
+    end
+    return view;
+  endfunction
+
+  function automatic cone_params_t expected_cone(scalars_t scalars);
+    cone_params_t view;
+    view.k          = scalars.k;
+    view.epsilon    = scalars.epsilon;
+    view.step_limit = scalars.step_limit;
+    view.step_scale = scalars.step_scale;
+    return view;
+  endfunction
+
+  function automatic cache_params_t expected_cache(scalars_t scalars);
+    cache_params_t view;
+    view.ind_base        = scalars.ind_base[31:1];
+    view.ind_inval_base  = scalars.ind_inval_base[31:5];
+    view.ind_inval_lines = scalars.ind_inval_lines;
+    return view;
   endfunction
 
   function automatic int slot_count_up(int slot);
@@ -285,6 +320,9 @@ module tb_epoch;
       for (int s = 0; s < MAX_EPOCHS; s++) begin
         if (s >= SLOTS) begin
           if (params[s] !== '0) fail($sformatf("params of absent slot %0d not zero", s));
+          if (fold_params[s] !== '0 || cone_params[s] !== '0 || cache_params[s] !== '0) begin
+            fail($sformatf("unit views of absent slot %0d not zero", s));
+          end
         end else if (params[s].live !== slot_used[s]) begin
           fail($sformatf("params[%0d].live differs", s));
         end
@@ -295,16 +333,21 @@ module tb_epoch;
           if (int'(params[slot].seq) != seq || params[slot].scalars !== epoch_model[seq].scalars) begin
             fail($sformatf("params[%0d] differ from epoch %0d", slot, seq));
           end
+          if (fold_params[slot] !== expected_fold(epoch_model[seq].scalars)) begin
+            fail($sformatf("fold view of slot %0d differs from epoch %0d", slot, seq));
+          end
+          if (cone_params[slot] !== expected_cone(epoch_model[seq].scalars)) begin
+            fail($sformatf("cone view of slot %0d differs from epoch %0d", slot, seq));
+          end
+          if (cache_params[slot] !== expected_cache(epoch_model[seq].scalars)) begin
+            fail($sformatf("cache view of slot %0d differs from epoch %0d", slot, seq));
+          end
         end
       end
-      if (copy_known[box_index] && box_view(box_record) !== box_view(copy_model[box_index])) begin
+      if (copy_known[box_index] && box_view_out !== box_view(copy_model[box_index])) begin
         fail($sformatf("box token record %0d differs", box_index));
       end
-      if (copy_known[xform_index] && xform_view(
-              xform_record
-          ) !== xform_view(
-              copy_model[xform_index]
-          )) begin
+      if (copy_known[xform_index] && xform_view_out !== xform_view(copy_model[xform_index])) begin
         fail($sformatf("transform token record %0d differs", xform_index));
       end
       if (cache_inval !== staging.inval[cache_index]) fail("invalidate entry differs");

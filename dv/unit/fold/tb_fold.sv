@@ -31,11 +31,11 @@ module tb_fold;
   // Device
   // ==========================================================================
 
-  logic                           dist_valid;
-  dist_pass_t                     distance;
-  epoch_params_t [MAX_EPOCHS-1:0] params;
-  logic                           fold_valid;
-  fold_t                          fold;
+  logic                          dist_valid;
+  dist_pass_t                    distance;
+  fold_params_t [MAX_EPOCHS-1:0] params;
+  logic                          fold_valid;
+  fold_t                         fold;
 
   chf_fold #(
       .CFG(CFG)
@@ -66,10 +66,11 @@ module tb_fold;
     bit    check_distance;
   } expect_t;
 
-  slot_state_t     slots [CFG.rays];
-  expect_t         queue [       $];
-  dist_pass_t      passes[       $];
-  longint unsigned cycle;
+  fold_params_t    [MAX_EPOCHS-1:0] scene;
+  slot_state_t                      slots [CFG.rays];
+  expect_t                          queue [       $];
+  dist_pass_t                       passes[       $];
+  longint unsigned                  cycle;
 
   // Coverage
   typedef enum int {
@@ -103,22 +104,22 @@ module tb_fold;
 
   // D = m1 - floor(Z * Z * Q / 2^32), Z = max(R - (m2 - m1), 0), exactly; a
   // value below -2^31 is given as -2^31, the documented saturation
-  function automatic longint blend(longint minimum, longint second, scalars_t scalars);
+  function automatic longint blend(longint minimum, longint second, fold_params_t view);
     logic signed [127:0] overlap;
     logic signed [127:0] product;
     logic signed [127:0] result;
     if (!CFG.smooth_blend) return minimum;
-    overlap = 128'(scalars.blend_radius) - (128'(second) - 128'(minimum));
+    overlap = 128'(view.blend_radius) - (128'(second) - 128'(minimum));
     if (overlap < 0) overlap = 0;
-    product = (overlap * overlap * 128'($unsigned(scalars.blend_factor))) >>> 32;
+    product = (overlap * overlap * 128'($unsigned(view.blend_factor))) >>> 32;
     result  = 128'(minimum) - product;
     if (result < 128'(FIX_MINIMUM)) return FIX_MINIMUM;
     return longint'(result);
   endfunction
 
-  function automatic longint blend_counted(longint minimum, longint second, scalars_t scalars);
+  function automatic longint blend_counted(longint minimum, longint second, fold_params_t view);
     longint result;
-    result = blend(minimum, second, scalars);
+    result = blend(minimum, second, view);
     if (result != minimum) covered[COVER_BLENDED]++;
     if (result == FIX_MINIMUM && minimum != FIX_MINIMUM) covered[COVER_SATURATED]++;
     return result;
@@ -211,7 +212,7 @@ module tb_fold;
     mask = '0;
     floor = fix_t'(FIX_MAXIMUM);
     floor_second = fix_t'(FIX_MAXIMUM);
-    radius = longint'(params[DIRECTED_EPOCH].scalars.blend_radius);
+    radius = longint'(scene[DIRECTED_EPOCH].blend_radius);
     if (directed) begin
       // One selected value 2R above F1 and F2 = F1 + R/4
       epoch        = epoch_t'(DIRECTED_EPOCH);
@@ -310,12 +311,12 @@ module tb_fold;
     wanted.record.error = error;
     wanted.record.park = park;
     wanted.record.complete = pending == '0 || error;
-    wanted.record.distance = fix_t'(blend_counted(minimum, second, params[epoch].scalars));
+    wanted.record.distance = fix_t'(blend_counted(minimum, second, params[epoch]));
     wanted.check_distance = kind != PASS_FINISH && wanted.record.complete;
     queue.push_back(wanted);
 
     // Steps where the second floor lowers the step distance
-    single_distance = blend(single_minimum, single_second, params[epoch].scalars);
+    single_distance = blend(single_minimum, single_second, params[epoch]);
     if (wanted.check_distance && kind == PASS_STEP &&
         longint'(wanted.record.distance) < single_distance) begin
       covered[COVER_SECOND_FLOOR]++;
@@ -406,18 +407,16 @@ module tb_fold;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    // No blend, a radius with its matching factor, extreme factors
-    params = '0;
-    for (int e = 0; e < MAX_EPOCHS; e++) begin
-      params[e].live = 1'b1;
-      params[e].seq  = seq_t'(e + 1);
-    end
-    params[1].scalars.blend_radius = fix_t'($urandom_range(32'hFFFFF, 1));
-    params[1].scalars.blend_factor = fix_t'((64'd1 << 30) / 64'(params[1].scalars.blend_radius));
-    params[2].scalars.blend_radius = fix_t'(20'hFFFFF);
-    params[2].scalars.blend_factor = fix_t'(32'hFFFF_FFFF);
-    params[3].scalars.blend_radius = fix_t'($urandom_range(4095, 1));
-    params[3].scalars.blend_factor = fix_t'($urandom());
+    // No blend, a radius with its matching factor, extreme factors. A build
+    // without smooth blending is given a zero view, as chf_epoch gives it.
+    scene = '0;
+    scene[1].blend_radius = 20'($urandom_range(32'hFFFFF, 1));
+    scene[1].blend_factor = fix_t'((64'd1 << 30) / 64'(scene[1].blend_radius));
+    scene[2].blend_radius = 20'hFFFFF;
+    scene[2].blend_factor = fix_t'(32'hFFFF_FFFF);
+    scene[3].blend_radius = 20'($urandom_range(4095, 1));
+    scene[3].blend_factor = fix_t'($urandom());
+    params = CFG.smooth_blend ? scene : '0;
 
     for (int slot = 0; slot < CFG.rays; slot++) slots[slot] = '{default: 0};
 

@@ -14,26 +14,26 @@ module tb_xform;
   // Device under test
   // ==========================================================================
 
-  logic         clk;
-  logic         rst_n;
-  logic         pass_valid;
-  pass_t        pass;
-  logic         grid_valid;
-  grid_pass_t   grid;
-  inst_t        token_index;
-  inst_record_t token_record;
+  logic        clk;
+  logic        rst_n;
+  logic        pass_valid;
+  pass_t       pass;
+  logic        grid_valid;
+  grid_pass_t  grid;
+  inst_t       token_index;
+  xform_view_t token_view;
 
   chf_xform #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .pass_valid_i  (pass_valid),
-      .pass_i        (pass),
-      .grid_valid_o  (grid_valid),
-      .grid_o        (grid),
-      .token_index_o (token_index),
-      .token_record_i(token_record)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .pass_valid_i (pass_valid),
+      .pass_i       (pass),
+      .grid_valid_o (grid_valid),
+      .grid_o       (grid),
+      .token_index_o(token_index),
+      .token_view_i (token_view)
   );
 
   initial begin
@@ -56,7 +56,7 @@ module tb_xform;
   xform_view_t  table_model  [MAX_EPOCHS] [INSTANCES];
   shape_e       table_shape  [MAX_EPOCHS] [INSTANCES];
 
-  assign token_record = staging[token_index];
+  assign token_view = xform_view(staging[token_index]);
 
   function automatic int signed random_between(int signed low, int signed high);
     longint span;
