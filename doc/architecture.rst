@@ -352,8 +352,7 @@ held off, and an AXI4-Lite read waits at most for the 16 cycles of a copy.
 
 A COMMIT accepted by ``chf_regs`` pulses ``commit_i``. ``chf_epoch`` takes a
 free slot (or holds the commit pending), copies the scalars of
-``staging_i`` into ``params_o`` of the slot, and pulses ``token_request_o``
-with the slot. From that cycle on it reads the 16 instance records from the
+``staging_i`` into the slot, and pulses ``token_request_o`` with the slot. From that cycle on it reads the 16 instance records from the
 record port of ``chf_regs``, one per cycle, into a local copy of the box-lane
 and sampler-lane views (two flop arrays of 16 entries, each within the flow's
 4,096-bit limit on inferred memories), where record k is in place
@@ -362,9 +361,9 @@ then issues 16 tokens, index 0 to 15. Token k reaches ``chf_box`` no earlier
 than k + 6 cycles after the take, so it always finds its record in the copy.
 A token writes record ``index`` into every box-lane and sampler-lane slot
 table at entry (slot, index) as it passes ``chf_box`` and ``chf_xform``,
-which read the record from the copy in ``chf_epoch`` by index. Each unit
-drives the index from a register and registers the record it gets back, so
-the select in ``chf_epoch`` is the only logic on that path. The index comes
+which read their view of the record from the copy in ``chf_epoch`` by index.
+Each unit drives the index from a register and registers the view it gets
+back, so the select in ``chf_epoch`` is the only logic on that path. The index comes
 without a valid bit and only one cycle ahead of its record, so the copy
 cannot be replaced by reads of the bank for each token. At
 ``chf_bcache`` it applies invalidate entry ``index`` and, for index 0, the
@@ -396,6 +395,29 @@ last retired epoch (``retire_seq_o`` + 1) once that epoch has been committed
 and no slot holds it, which keeps the reports in sequence order with one
 compare per slot. A commit waits while the newest epoch is 128 ahead of the
 last retired one, so that the compare never meets an aliased number.
+
+Each unit from ``chf_box`` to ``chf_cone`` is given only the parameter bits
+it reads. ``chf_epoch`` drives one view per unit, typed in the parameter-view
+section of ``chf_pkg``. The per-slot views are field selections of the slot's
+scalars, with one entry for each of the ``MAX_EPOCHS`` slots, and an entry
+beyond ``epoch_slots`` is zero. The instance views are the two halves of the
+epoch copy. The following table gives the views, with their width per slot or
+per instance.
+
+=================== ============== ==== ================================================
+Type                Unit           Bits Fields
+=================== ============== ==== ================================================
+``box_view_t``      ``chf_box``    256  Box bounds, margin, IND_OFFSET and distance scale
+``xform_view_t``    ``chf_xform``  249  Matrix, translation and grid sizes
+``cache_params_t``  ``chf_bcache`` 74   IND_BASE bits 31:1, IND_INVAL_BASE bits 31:5,
+                                        IND_INVAL_LINES
+``fold_params_t``   ``chf_fold``   52   BLEND_RADIUS bits 19:0, BLEND_FACTOR
+``cone_params_t``   ``chf_cone``   64   K, EPSILON, STEP_LIMIT, STEP_SCALE
+``epoch_params_t``  ``chf_rayq``   222  Live flag, sequence number and every scalar
+=================== ============== ==== ================================================
+
+A build without smooth blending keeps the fields of ``fold_params_t`` but
+drives them with zero, and ``chf_fold`` asserts that they are zero.
 
 7 Brick cache
 =============
