@@ -434,32 +434,28 @@ module chf_result
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_valid_q <= 1'b0;
-      issue_ptr_q    <= '0;
-      head_ptr_q     <= '0;
-      job_complete_q <= 1'b0;
+      status_valid_q   <= 1'b0;
+      status_request_q <= '0;
+      issue_ptr_q      <= '0;
+      head_ptr_q       <= '0;
+      job_complete_q   <= 1'b0;
     end else begin
       job_complete_q <= status_response;
       if (status_load) begin
-        status_valid_q <= 1'b1;
-        issue_ptr_q    <= issue_ptr_q + 1'b1;
+        status_valid_q        <= 1'b1;
+        issue_ptr_q           <= issue_ptr_q + 1'b1;
+        status_request_q.addr <= {status_addr[ADDR_W-1:3], 3'b000};
+        if (status_addr[2]) begin
+          status_request_q.data <= {status_word, 32'd0};
+          status_request_q.strb <= STATUS_HIGH_STRB;
+        end else begin
+          status_request_q.data <= {32'd0, status_word};
+          status_request_q.strb <= STATUS_LOW_STRB;
+        end
       end else if (wr_req_ready_i[WR_STATUS]) begin
         status_valid_q <= 1'b0;
       end
       if (status_response) head_ptr_q <= head_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (status_load) begin
-      status_request_q.addr <= {status_addr[ADDR_W-1:3], 3'b000};
-      if (status_addr[2]) begin
-        status_request_q.data <= {status_word, 32'd0};
-        status_request_q.strb <= STATUS_HIGH_STRB;
-      end else begin
-        status_request_q.data <= {32'd0, status_word};
-        status_request_q.strb <= STATUS_LOW_STRB;
-      end
     end
   end
 

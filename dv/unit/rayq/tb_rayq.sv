@@ -884,6 +884,14 @@ module tb_rayq;
             cycle > jobs[slots[s].post].abort_cycle + 2) begin
           slots[s].state = MODEL_READY;
         end
+
+        // The scheduler's own slot state, read here because a woken ray may
+        // otherwise wait for a fill's wake-up and still pass every other check
+        if (slots[s].state != MODEL_FREE && jobs[slots[s].post].aborted &&
+            cycle > jobs[slots[s].post].abort_cycle + ABORT_SETTLE &&
+            u_dut.u_sched.state_q[s] == 3'd3) begin
+          fail($sformatf("slot %0d of aborted job %0d still parked", s, slots[s].post));
+        end
       end
     end
   end
