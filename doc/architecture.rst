@@ -306,8 +306,8 @@ is held. ``chf_rayq`` then reports, in this order:
   OK, ABORTED, DESC_ERROR or EPOCH_RETIRED,
 * ``job_abort`` if an abort reaches the job after ``job_admitted``.
 
-An ABORT that names a job in a job slot is matched against the slots' ring
-indices as before. One that names a closed job is found by its distance from
+An ABORT that names a job in a job slot is matched against the ring index of
+each job slot. One that names a closed job is found by its distance from
 the oldest entry, and the entry's abort flag is set and reported. The abort
 flags are kept per entry (``job_aborted``), because the scheduler looks up
 each ray's flag by its entry after the job slot has been given to a later
@@ -339,12 +339,12 @@ share the two-cycle buffer read and the check stage, so the admission report
 and the record written to the slot are the same for either source.
 
 ``chf_result`` keeps the admission record (entry, epoch slot, ray index) and
-the result of each slot and a done queue as deep as the number of slots. It writes each result as one
-8-byte write at result array + 8 * index. When the write's response has
-returned it reports ``slot_free`` with the slot and its epoch slot, in the
-order of the responses, which frees the slot
-in ``chf_rayq``, clears its waiter records in ``chf_bcache`` and drops
-its reference in ``chf_epoch``.
+the result of each slot and a done queue as deep as the number of slots. It
+writes each result as one 8-byte write at result array + 8 * index. When the
+write's response has returned it reports ``slot_free`` with the slot and its
+epoch slot, in the order of the responses, which frees the slot in
+``chf_rayq``, clears its waiter records in ``chf_bcache`` and drops its
+reference in ``chf_epoch``.
 
 The completion table of ``chf_result`` holds, per entry, the status address,
 the result array address, the count of admitted rays whose result write has
@@ -359,18 +359,10 @@ when the write is issued. Status write responses return in order, and each
 completes the oldest entry, pulses ``job_complete_o`` (RING_HEAD and
 JOB_DONE in ``chf_regs``) and frees the entry in ``chf_rayq``.
 
-The following table gives the depth of the completion table in each build.
-The layout and formal builds have fewer rays, so fewer small jobs can be in
-flight, and their smaller tables save flops and proof state.
-
-======== ===== ===========
-Build    Rays  Entries
-======== ===== ===========
-full     256   32
-stripped 256   32
-layout   64    16
-formal   8     8
-======== ===== ===========
+The depth of the table in each build is given in section 3.2 of the
+interface specification. The layout and formal builds have smaller tables
+because with 64 and 8 rays fewer small jobs can be in flight, and the smaller
+tables save flops and proof state.
 
 A job's epoch reference is dropped when it closes (``job_unref``), and each of
 its rays keeps its own reference until its ``slot_free``, so releasing the
