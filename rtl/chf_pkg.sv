@@ -212,6 +212,31 @@ package chf_pkg;
     return best;
   endfunction
 
+  function automatic longint unsigned macro_best_area(int unsigned depth, int unsigned width,
+                                                      macro_shapes_t shapes, int unsigned kinds);
+    return macro_placed_area(depth, width, shapes[macro_best_kind(depth, width, shapes, kinds)]);
+  endfunction
+
+  // Rows above a power of two that a wrapper keeps in flops beside the
+  // macros, or 0. They are split off only when the macros of the power-of-two
+  // part take less area and the extra rows hold at most spare_bits.
+  function automatic int unsigned macro_spare_rows(int unsigned depth, int unsigned width,
+                                                   macro_shapes_t shapes, int unsigned kinds,
+                                                   int unsigned spare_bits);
+    int unsigned     low;
+    int unsigned     spare;
+    longint unsigned low_area;
+    longint unsigned whole_area;
+    low        = depth > 2 ? 1 << (ceil_log2(depth) - 1) : depth;
+    low_area   = macro_best_area(low, width, shapes, kinds);
+    whole_area = macro_best_area(depth, width, shapes, kinds);
+    spare      = 0;
+    if (depth > low && depth < 2 * low && (depth - low) * width <= spare_bits &&
+        low_area < whole_area)
+      spare = depth - low;
+    return spare;
+  endfunction
+
   // ==========================================================================
   // Field widths
   // ==========================================================================

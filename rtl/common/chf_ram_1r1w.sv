@@ -43,6 +43,15 @@ module chf_ram_1r1w #(
 
   localparam chf_pkg::macro_shapes_t SHAPES = macro_shapes();
 
+  // Up to 1,024 bits of rows above a power of two go to flops when that
+  // saves macros. The 260-deep ray-slot arrays keep the macros of 256 rows.
+  localparam int unsigned SPARE_BITS = 1024;
+  localparam int unsigned SPARE_ROWS = USE_FLOPS ? 0 : chf_pkg::macro_spare_rows(
+      DEPTH, WIDTH, SHAPES, KINDS, SPARE_BITS
+  );
+  localparam int unsigned MACRO_SPAN = DEPTH - SPARE_ROWS;
+  localparam int unsigned SPAN_WIDTH = SPARE_ROWS > 0 ? ADDR_WIDTH - 1 : ADDR_WIDTH;
+
   if (LATENCY != chf_pkg::RAM_READ_LATENCY) begin : g_latency_check
     $error("chf_ram_1r1w latency %0d differs from the package", LATENCY);
   end
@@ -72,40 +81,83 @@ module chf_ram_1r1w #(
       rdata_o <= read_q;
     end
   end else begin : g_macros
-    localparam int unsigned KIND = chf_pkg::macro_best_kind(DEPTH, WIDTH, SHAPES, KINDS);
+    localparam int unsigned KIND = chf_pkg::macro_best_kind(MACRO_SPAN, WIDTH, SHAPES, KINDS);
     localparam int unsigned MACRO_DEPTH = SHAPES[KIND].depth;
     localparam int unsigned MACRO_WIDTH = SHAPES[KIND].width;
     localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = chf_pkg::macro_tiles_for(DEPTH, MACRO_DEPTH);
+    localparam int unsigned ROWS = chf_pkg::macro_tiles_for(MACRO_SPAN, MACRO_DEPTH);
     localparam int unsigned COLUMNS = chf_pkg::macro_tiles_for(WIDTH, MACRO_WIDTH);
     localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
 
     logic [MACRO_ADDR_WIDTH-1:0] macro_raddr;
     logic [MACRO_ADDR_WIDTH-1:0] macro_waddr;
     logic [    PADDED_WIDTH-1:0] padded_wdata;
-    logic [    PADDED_WIDTH-1:0] row_rdata    [ROWS];
+    logic [    PADDED_WIDTH-1:0] row_rdata      [ROWS];
     logic [    PADDED_WIDTH-1:0] read_data;
     logic [            ROWS-1:0] row_read;
     logic [            ROWS-1:0] row_write;
+    logic                        macro_read;
+    logic                        macro_write;
+    logic [           WIDTH-1:0] spare_rdata;
+    logic                        spare_select_q;
 
     assign padded_wdata = PADDED_WIDTH'(wdata_i);
 
+    // Spare rows
+    if (SPARE_ROWS > 0) begin : g_spare
+      localparam int unsigned SPARE_WIDTH = SPARE_ROWS > 1 ? $clog2(SPARE_ROWS) : 1;
+
+      logic [      WIDTH-1:0] spare_memory    [SPARE_ROWS];
+      logic [      WIDTH-1:0] spare_read_q;
+      logic                   spare_read;
+      logic                   spare_write;
+      logic [SPARE_WIDTH-1:0] spare_read_row;
+      logic [SPARE_WIDTH-1:0] spare_write_row;
+
+      assign spare_read      = raddr_i[ADDR_WIDTH-1];
+      assign spare_write     = waddr_i[ADDR_WIDTH-1];
+      assign spare_read_row  = raddr_i[SPARE_WIDTH-1:0];
+      assign spare_write_row = waddr_i[SPARE_WIDTH-1:0];
+      assign macro_read      = re_i && !spare_read;
+      assign macro_write     = we_i && !spare_write;
+      assign spare_rdata     = spare_read_q;
+
+      always_ff @(posedge clk_i) begin
+        if (we_i && spare_write) begin
+          spare_memory[spare_write_row] <= wdata_i;
+        end
+        if (re_i && spare_read) begin
+          spare_read_q <= spare_memory[spare_read_row];
+        end
+      end
+
+      // The select follows reads only, so the output holds between reads
+      always_ff @(posedge clk_i) begin
+        if (re_i) spare_select_q <= spare_read;
+      end
+    end else begin : g_no_spare
+      assign macro_read     = re_i;
+      assign macro_write    = we_i;
+      assign spare_rdata    = '0;
+      assign spare_select_q = 1'b0;
+    end
+
     // Row select
     if (ROWS > 1) begin : g_rows
-      localparam int unsigned ROW_WIDTH = ADDR_WIDTH - MACRO_ADDR_WIDTH;
+      localparam int unsigned ROW_WIDTH = SPAN_WIDTH - MACRO_ADDR_WIDTH;
 
       logic [ROW_WIDTH-1:0] read_row;
       logic [ROW_WIDTH-1:0] read_row_q;
       logic [ROW_WIDTH-1:0] write_row;
 
-      assign read_row = raddr_i[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
-      assign write_row = waddr_i[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      assign read_row = raddr_i[SPAN_WIDTH-1:MACRO_ADDR_WIDTH];
+      assign write_row = waddr_i[SPAN_WIDTH-1:MACRO_ADDR_WIDTH];
       assign macro_raddr = raddr_i[MACRO_ADDR_WIDTH-1:0];
       assign macro_waddr = waddr_i[MACRO_ADDR_WIDTH-1:0];
 
       for (genvar r = 0; r < ROWS; r++) begin : g_enable
-        assign row_read[r]  = re_i && (read_row == ROW_WIDTH'(r));
-        assign row_write[r] = we_i && (write_row == ROW_WIDTH'(r));
+        assign row_read[r]  = macro_read && (read_row == ROW_WIDTH'(r));
+        assign row_write[r] = macro_write && (write_row == ROW_WIDTH'(r));
       end
 
       always_ff @(posedge clk_i) begin
@@ -116,8 +168,8 @@ module chf_ram_1r1w #(
     end else begin : g_one_row
       assign macro_raddr = MACRO_ADDR_WIDTH'(raddr_i);
       assign macro_waddr = MACRO_ADDR_WIDTH'(waddr_i);
-      assign row_read    = re_i;
-      assign row_write   = we_i;
+      assign row_read    = macro_read;
+      assign row_write   = macro_write;
       assign read_data   = row_rdata[0];
     end
 
@@ -154,7 +206,7 @@ module chf_ram_1r1w #(
 
     // Output register
     always_ff @(posedge clk_i) begin
-      rdata_o <= read_data[WIDTH-1:0];
+      rdata_o <= spare_select_q ? spare_rdata : read_data[WIDTH-1:0];
     end
 
     if (PADDED_WIDTH > WIDTH) begin : g_padding

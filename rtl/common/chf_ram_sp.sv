@@ -53,6 +53,15 @@ module chf_ram_sp #(
 
   localparam chf_pkg::macro_shapes_t SHAPES = macro_shapes();
 
+  // Up to 1,024 bits of rows above a power of two go to flops when that
+  // saves macros. The 260-deep ray-slot arrays keep the macros of 256 rows.
+  localparam int unsigned SPARE_BITS = 1024;
+  localparam int unsigned SPARE_ROWS = USE_FLOPS ? 0 : chf_pkg::macro_spare_rows(
+      DEPTH, WIDTH, SHAPES, KINDS, SPARE_BITS
+  );
+  localparam int unsigned MACRO_SPAN = DEPTH - SPARE_ROWS;
+  localparam int unsigned SPAN_WIDTH = SPARE_ROWS > 0 ? ADDR_WIDTH - 1 : ADDR_WIDTH;
+
   if (LATENCY != chf_pkg::RAM_READ_LATENCY) begin : g_latency_check
     $error("chf_ram_sp latency %0d differs from the package", LATENCY);
   end
@@ -82,34 +91,70 @@ module chf_ram_sp #(
       rdata_o <= read_q;
     end
   end else begin : g_macros
-    localparam int unsigned KIND = chf_pkg::macro_best_kind(DEPTH, WIDTH, SHAPES, KINDS);
+    localparam int unsigned KIND = chf_pkg::macro_best_kind(MACRO_SPAN, WIDTH, SHAPES, KINDS);
     localparam int unsigned MACRO_DEPTH = SHAPES[KIND].depth;
     localparam int unsigned MACRO_WIDTH = SHAPES[KIND].width;
     localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = chf_pkg::macro_tiles_for(DEPTH, MACRO_DEPTH);
+    localparam int unsigned ROWS = chf_pkg::macro_tiles_for(MACRO_SPAN, MACRO_DEPTH);
     localparam int unsigned COLUMNS = chf_pkg::macro_tiles_for(WIDTH, MACRO_WIDTH);
     localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
 
     logic [MACRO_ADDR_WIDTH-1:0] macro_addr;
     logic [    PADDED_WIDTH-1:0] padded_wdata;
-    logic [    PADDED_WIDTH-1:0] row_rdata    [ROWS];
+    logic [    PADDED_WIDTH-1:0] row_rdata      [ROWS];
     logic [    PADDED_WIDTH-1:0] read_data;
     logic [            ROWS-1:0] row_enable;
+    logic                        macro_enable;
+    logic [           WIDTH-1:0] spare_rdata;
+    logic                        spare_select_q;
 
     assign padded_wdata = PADDED_WIDTH'(wdata_i);
 
+    // Spare rows
+    if (SPARE_ROWS > 0) begin : g_spare
+      localparam int unsigned SPARE_WIDTH = SPARE_ROWS > 1 ? $clog2(SPARE_ROWS) : 1;
+
+      logic [      WIDTH-1:0] spare_memory [SPARE_ROWS];
+      logic [      WIDTH-1:0] spare_read_q;
+      logic                   spare;
+      logic [SPARE_WIDTH-1:0] spare_row;
+
+      assign spare        = addr_i[ADDR_WIDTH-1];
+      assign spare_row    = addr_i[SPARE_WIDTH-1:0];
+      assign macro_enable = en_i && !spare;
+      assign spare_rdata  = spare_read_q;
+
+      always_ff @(posedge clk_i) begin
+        if (en_i && spare && we_i) begin
+          spare_memory[spare_row] <= wdata_i;
+        end
+        if (en_i && spare && !we_i) begin
+          spare_read_q <= spare_memory[spare_row];
+        end
+      end
+
+      // The select follows reads only, so the output holds between reads
+      always_ff @(posedge clk_i) begin
+        if (en_i && !we_i) spare_select_q <= spare;
+      end
+    end else begin : g_no_spare
+      assign macro_enable   = en_i;
+      assign spare_rdata    = '0;
+      assign spare_select_q = 1'b0;
+    end
+
     // Row select
     if (ROWS > 1) begin : g_rows
-      localparam int unsigned ROW_WIDTH = ADDR_WIDTH - MACRO_ADDR_WIDTH;
+      localparam int unsigned ROW_WIDTH = SPAN_WIDTH - MACRO_ADDR_WIDTH;
 
       logic [ROW_WIDTH-1:0] row;
       logic [ROW_WIDTH-1:0] row_q;
 
-      assign row = addr_i[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      assign row = addr_i[SPAN_WIDTH-1:MACRO_ADDR_WIDTH];
       assign macro_addr = addr_i[MACRO_ADDR_WIDTH-1:0];
 
       for (genvar r = 0; r < ROWS; r++) begin : g_enable
-        assign row_enable[r] = en_i && (row == ROW_WIDTH'(r));
+        assign row_enable[r] = macro_enable && (row == ROW_WIDTH'(r));
       end
 
       always_ff @(posedge clk_i) begin
@@ -119,7 +164,7 @@ module chf_ram_sp #(
       assign read_data = row_rdata[row_q];
     end else begin : g_one_row
       assign macro_addr = MACRO_ADDR_WIDTH'(addr_i);
-      assign row_enable = en_i;
+      assign row_enable = macro_enable;
       assign read_data  = row_rdata[0];
     end
 
@@ -159,7 +204,7 @@ module chf_ram_sp #(
 
     // Output register
     always_ff @(posedge clk_i) begin
-      rdata_o <= read_data[WIDTH-1:0];
+      rdata_o <= spare_select_q ? spare_rdata : read_data[WIDTH-1:0];
     end
 
     if (PADDED_WIDTH > WIDTH) begin : g_padding

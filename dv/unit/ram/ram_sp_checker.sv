@@ -7,6 +7,7 @@ module ram_sp_checker #(
     parameter int unsigned WIDTH        = 32,
     parameter bit          EXPECT_FLOPS = 1'b1,
     parameter int unsigned EXPECT_KIND  = 0,
+    parameter int unsigned EXPECT_SPARE = 0,
     parameter int unsigned CYCLES       = 20000
 ) (
     input  logic clk_i,
@@ -84,12 +85,19 @@ module ram_sp_checker #(
     // Random draws start after time zero, once the seed is set
     @(negedge clk_i);
     for (int unsigned i = 0; i < 8; i++) hot[i] = $urandom_range(DEPTH - 1);
+    hot[0] = DEPTH - 1;
     for (int unsigned i = 0; i < DEPTH; i++) written[i] = 1'b0;
     for (int unsigned i = 0; i < LATENCY; i++) pending[i] = 1'b0;
 
     if (u_ram.USE_FLOPS != EXPECT_FLOPS) begin
       $display("ERROR: chf_ram_sp %0dx%0d mapped to %s", DEPTH, WIDTH,
                u_ram.USE_FLOPS ? "flops" : "macros");
+      errors_o++;
+    end
+
+    if (u_ram.SPARE_ROWS != EXPECT_SPARE) begin
+      $display("ERROR: chf_ram_sp %0dx%0d keeps %0d rows in flops, expected %0d", DEPTH, WIDTH,
+               u_ram.SPARE_ROWS, EXPECT_SPARE);
       errors_o++;
     end
 

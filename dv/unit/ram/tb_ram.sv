@@ -4,7 +4,7 @@
 
 module tb_ram;
 
-  localparam int unsigned CHECKERS = 14;
+  localparam int unsigned CHECKERS = 18;
 
   // Macro kinds as numbered in the wrappers
   localparam int unsigned SP_128X64 = 0;
@@ -100,6 +100,30 @@ module tb_ram;
       .done_o(done[7])
   );
 
+  // Single port, macros for 256 rows and four rows of flops
+  ram_sp_checker #(
+      .DEPTH(260),
+      .WIDTH(256),
+      .EXPECT_FLOPS(0),
+      .EXPECT_KIND(SP_256X256),
+      .EXPECT_SPARE(4)
+  ) u_sp_260x256 (
+      .clk_i(clk),
+      .errors_o(errors[14]),
+      .done_o(done[14])
+  );
+  ram_sp_checker #(
+      .DEPTH(68),
+      .WIDTH(200),
+      .EXPECT_FLOPS(0),
+      .EXPECT_KIND(SP_64X256),
+      .EXPECT_SPARE(4)
+  ) u_sp_68x200 (
+      .clk_i(clk),
+      .errors_o(errors[15]),
+      .done_o(done[15])
+  );
+
   // One read one write, flops
   ram_1r1w_checker #(
       .DEPTH(32),
@@ -158,6 +182,30 @@ module tb_ram;
       .clk_i(clk),
       .errors_o(errors[13]),
       .done_o(done[13])
+  );
+
+  // One read one write, macros for the power-of-two rows and flops above
+  ram_1r1w_checker #(
+      .DEPTH(260),
+      .WIDTH(252),
+      .EXPECT_FLOPS(0),
+      .EXPECT_KIND(RF_128X64),
+      .EXPECT_SPARE(4)
+  ) u_rf_260x252 (
+      .clk_i(clk),
+      .errors_o(errors[16]),
+      .done_o(done[16])
+  );
+  ram_1r1w_checker #(
+      .DEPTH(68),
+      .WIDTH(105),
+      .EXPECT_FLOPS(0),
+      .EXPECT_KIND(RF_64X64),
+      .EXPECT_SPARE(4)
+  ) u_rf_68x105 (
+      .clk_i(clk),
+      .errors_o(errors[17]),
+      .done_o(done[17])
   );
 
   // Verdict
