@@ -54,7 +54,7 @@ module fv_cone
   always_comb begin
     if (rst_ni && fold_valid_i) begin
       assume (fold_i.side.kind != PASS_TOKEN);
-      assume (fold_i.side.slot[7:3] == '0 && fold_i.side.epoch[1] == 1'b0);
+      assume (fold_i.side.slot < SLOT_W'(ray_slots(CFG)) && fold_i.side.epoch[1] == 1'b0);
       if (fold_i.side.kind != PASS_FINISH) assume (fold_i.side.t <= fold_i.side.tmax);
     end
   end

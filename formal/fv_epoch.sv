@@ -209,7 +209,9 @@ module fv_epoch
       assume (!job_ref_i || (lookup_live_q && jobs_total < 4'(CFG.jobs)));
       assume (!job_unref_i || (int'(job_unref_epoch_i) < SLOTS && jobs_q[job_unref_epoch_i] != '0));
       assume (!ray_admit_i || (int'(ray_admit_epoch_i) < SLOTS && jobs_q[ray_admit_epoch_i] != '0
-          && rays_total < 5'(CFG.rays)));
+          && rays_total < 5'(ray_slots(
+          CFG
+      ))));
       assume (!ray_free_i || (int'(ray_free_epoch_i) < SLOTS && rays_q[ray_free_epoch_i] != '0));
       assume (!token_done_valid_i || token_busy_q);
     end
@@ -244,7 +246,9 @@ module fv_epoch
   l_environment :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !lookup_slot_q[1] && (!lookup_live_q || u_epoch.live_q[lookup_slot_q[0]]) &&
-      rays_total <= 5'(CFG.rays) && jobs_total <= 4'(CFG.jobs));
+      rays_total <= 5'(ray_slots(
+      CFG
+  )) && jobs_total <= 4'(CFG.jobs));
 
   logic unused;
   assign unused = ^{commit_pending, current_seq, retire_valid, retire_seq, lookup_slot};

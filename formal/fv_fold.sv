@@ -12,7 +12,8 @@ module fv_fold
 );
 
   localparam chf_cfg_t CFG = CHF_CFG_FORMAL;
-  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned RAYS = ray_slots(CFG);
+  localparam int unsigned SLOT_BITS = $clog2(RAYS);
 
   typedef enum logic [1:0] {
     PHASE_IDLE   = 2'd0,
@@ -58,17 +59,17 @@ module fv_fold
 
   // One pass group of a ray in the fold at a time, and a replay only of an
   // incomplete group with the mask it left
-  phase_e                 phase_q     [RAYS];
-  logic       [CANDS-1:0] pending_q   [RAYS];
-  logic                   open_q;
-  logic       [      2:0] open_slot_q;
-  pass_kind_e             open_kind_q;
-  logic       [      2:0] slot;
-  logic       [      2:0] fold_slot;
-  logic                   real_pass;
+  phase_e                     phase_q     [RAYS];
+  logic       [    CANDS-1:0] pending_q   [RAYS];
+  logic                       open_q;
+  logic       [SLOT_BITS-1:0] open_slot_q;
+  pass_kind_e                 open_kind_q;
+  logic       [SLOT_BITS-1:0] slot;
+  logic       [SLOT_BITS-1:0] fold_slot;
+  logic                       real_pass;
 
-  assign slot      = dist_i.side.slot[2:0];
-  assign fold_slot = fold.side.slot[2:0];
+  assign slot      = dist_i.side.slot[SLOT_BITS-1:0];
+  assign fold_slot = fold.side.slot[SLOT_BITS-1:0];
   assign real_pass = dist_valid_i && dist_i.side.kind != PASS_TOKEN;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,7 +115,7 @@ module fv_fold
 
   always_comb begin
     if (rst_ni && dist_valid_i) begin
-      assume (dist_i.side.slot[7:3] == '0);
+      assume (dist_i.side.slot < SLOT_W'(RAYS));
       assume (!lane_repeat);
       for (int j = 0; j < LANES; j++) assume (dist_i.lane[j].outcome != LANE_SAMPLE);
       if (dist_i.side.kind == PASS_TOKEN) begin

@@ -8,7 +8,7 @@ module fv_mshr
     localparam chf_cfg_t    CFG       = CHF_CFG_FORMAL,
     localparam int unsigned MSHRS     = CFG.mshrs,
     localparam int unsigned MSHR_W    = 1,
-    localparam int unsigned RAY_W     = 3,
+    localparam int unsigned RAY_W     = $clog2(ray_slots(CFG)),
     localparam int unsigned LINE_W    = ADDR_W - 5,
     localparam int unsigned SET_W     = $clog2(CFG.cache_sets),
     localparam int unsigned IND_SET_W = $clog2(CFG.ind_sets),

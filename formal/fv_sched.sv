@@ -5,29 +5,30 @@
 module fv_sched
   import chf_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        slot_write_i,
-    input issue_t                      slot_record_i,
-    input job_t                        slot_job_i,
-    input logic       [MAX_EPOCHS-1:0] epoch_live_i,
-    input logic                        token_request_i,
-    input epoch_t                      token_epoch_i,
-    input logic                        token_done_valid_i,
-    input inst_t                       token_index_i,
-    input logic                        token_last_i,
-    input logic       [           1:0] credit_i,
-    input logic                        wake_valid_i,
-    input logic       [           7:0] wake_mask_i,
-    input logic                        writeback_valid_i,
-    input writeback_t                  writeback_i,
-    input logic                        slot_free_valid_i,
-    input slot_t                       slot_free_i,
-    input logic       [           3:0] job_aborted_i
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       slot_write_i,
+    input issue_t                                     slot_record_i,
+    input job_t                                       slot_job_i,
+    input logic       [               MAX_EPOCHS-1:0] epoch_live_i,
+    input logic                                       token_request_i,
+    input epoch_t                                     token_epoch_i,
+    input logic                                       token_done_valid_i,
+    input inst_t                                      token_index_i,
+    input logic                                       token_last_i,
+    input logic       [                          1:0] credit_i,
+    input logic                                       wake_valid_i,
+    input logic       [ray_slots(CHF_CFG_FORMAL)-1:0] wake_mask_i,
+    input logic                                       writeback_valid_i,
+    input writeback_t                                 writeback_i,
+    input logic                                       slot_free_valid_i,
+    input slot_t                                      slot_free_i,
+    input logic       [                          3:0] job_aborted_i
 );
 
   localparam chf_cfg_t CFG = CHF_CFG_FORMAL;
-  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned RAYS = ray_slots(CFG);
+  localparam int unsigned SLOT_BITS = $clog2(RAYS);
   localparam int unsigned DEPTH = CFG.pass_fifo_depth;
 
   // ==========================================================================
@@ -97,10 +98,10 @@ module fv_sched
 
   always_comb begin
     issue_hot = (issue_valid && issue.side.kind != PASS_TOKEN) ?
-        RAYS'(1) << issue.side.slot[2:0] : '0;
-    writeback_hot = writeback_valid_i ? RAYS'(1) << writeback_i.slot[2:0] : '0;
+        RAYS'(1) << issue.side.slot[SLOT_BITS-1:0] : '0;
+    writeback_hot = writeback_valid_i ? RAYS'(1) << writeback_i.slot[SLOT_BITS-1:0] : '0;
     done_hot = (writeback_valid_i && writeback_i.action == WB_DONE) ? writeback_hot : '0;
-    free_hot = slot_free_valid_i ? RAYS'(1) << slot_free_i[2:0] : '0;
+    free_hot = slot_free_valid_i ? RAYS'(1) << slot_free_i[SLOT_BITS-1:0] : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -131,14 +132,15 @@ module fv_sched
   always_comb begin
     if (rst_ni) begin
       // Admission into a free slot, under an epoch slot of the build
-      assume (!slot_write_i || (slot_record_i.side.slot[7:3] == '0 &&
-          free[slot_record_i.side.slot[2:0]] && slot_record_i.side.epoch[1] == 1'b0));
+      assume (!slot_write_i || (slot_record_i.side.slot < SLOT_W'(RAYS) &&
+          free[slot_record_i.side.slot[SLOT_BITS-1:0]] && slot_record_i.side.epoch[1] == 1'b0));
       assume (token_epoch_i[1] == 1'b0);
       assume (7'(credit_i) <= spent_q);
       // One write-back per pass, and a free only after the result
       assume (!writeback_valid_i ||
-          (writeback_i.slot[7:3] == '0 && flight_q[writeback_i.slot[2:0]]));
-      assume (!slot_free_valid_i || (slot_free_i[7:3] == '0 && writing_q[slot_free_i[2:0]]));
+          (writeback_i.slot < SLOT_W'(RAYS) && flight_q[writeback_i.slot[SLOT_BITS-1:0]]));
+      assume (!slot_free_valid_i ||
+          (slot_free_i < SLOT_W'(RAYS) && writing_q[slot_free_i[SLOT_BITS-1:0]]));
     end
   end
 

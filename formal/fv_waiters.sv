@@ -6,10 +6,10 @@ module fv_waiters
   import chf_pkg::*;
 #(
     localparam chf_cfg_t    CFG    = CHF_CFG_FORMAL,
-    localparam int unsigned RAYS   = CFG.rays,
+    localparam int unsigned RAYS   = ray_slots(CFG),
     localparam int unsigned MSHRS  = CFG.mshrs,
     localparam int unsigned MSHR_W = 1,
-    localparam int unsigned RAY_W  = 3,
+    localparam int unsigned RAY_W  = $clog2(RAYS),
     localparam int unsigned SET_W  = 4
 ) (
     input logic                         clk_i,
@@ -183,6 +183,9 @@ module fv_waiters
   assign ind_fill   = fill_i & ind_q;
 
   always_comb begin
+    // Slot numbers of the build
+    for (int c = 0; c < 2; c++) assume (ray_i[c] < RAY_W'(RAYS));
+    assume (slot_free_i < RAY_W'(RAYS));
     if (rst_ni) begin
       for (int m = 0; m < MSHRS; m++) begin
         assume (!fill_i[m] || state_q[m] == MSHR_LIVE);

@@ -149,6 +149,13 @@ package chf_pkg;
     return offset;
   endfunction
 
+  // General ray slots first, then one reserved slot per epoch slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned ray_slots(chf_cfg_t cfg);
+    return cfg.rays + cfg.epoch_slots;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Every RAM wrapper: macro read register plus output register
   localparam int unsigned RAM_READ_LATENCY = 2;
 
@@ -242,13 +249,15 @@ package chf_pkg;
   // ==========================================================================
 
   // Struct fields are sized for the largest build; arrays use the config.
+  // The slot index also covers the reserved slots above the general ones.
   localparam int unsigned MAX_RAYS = 256;
-  localparam int unsigned SLOT_W = 8;
+  localparam int unsigned MAX_EPOCHS = 4;
+  localparam int unsigned MAX_SLOTS = MAX_RAYS + MAX_EPOCHS;
+  localparam int unsigned SLOT_W = $clog2(MAX_SLOTS);
   localparam int unsigned CANDS = 8;
   localparam int unsigned CAND_W = 3;
   localparam int unsigned LANES = 4;
   localparam int unsigned LANE_W = 2;
-  localparam int unsigned MAX_EPOCHS = 4;
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned INSTANCES = 16;

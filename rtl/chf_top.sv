@@ -20,6 +20,9 @@ module chf_top
     output logic       irq_o
 );
 
+  // General ray slots and the reserved slots above them
+  localparam int unsigned SLOTS = ray_slots(CFG);
+
   // ==========================================================================
   // Reset
   // ==========================================================================
@@ -114,7 +117,7 @@ module chf_top
   logic                                    token_done_valid;
   token_done_t                             token_done;
   logic                                    wake_valid;
-  logic          [     CFG.rays-1:0]       wake_mask;
+  logic          [        SLOTS-1:0]       wake_mask;
 
   // Memory ports
   logic          [   RD_SOURCES-1:0]       rd_req_valid;
@@ -486,6 +489,7 @@ module chf_top
     if (CFG.candidates != CANDS) $error("chf_top: candidates must be %0d", CANDS);
     if (CFG.sampler_lanes != LANES) $error("chf_top: sampler lanes must be %0d", LANES);
     if (CFG.rays > MAX_RAYS) $error("chf_top: at most %0d rays", MAX_RAYS);
+    if (SLOTS > MAX_SLOTS) $error("chf_top: at most %0d ray slots", MAX_SLOTS);
     if (CFG.epoch_slots > MAX_EPOCHS) $error("chf_top: at most %0d epoch slots", MAX_EPOCHS);
     if (CFG.jobs > MAX_JOBS) $error("chf_top: at most %0d jobs", MAX_JOBS);
   end

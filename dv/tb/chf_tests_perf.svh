@@ -40,6 +40,7 @@ typedef struct {
 class chf_probe_log;
   localparam int FILL_SHADOW = 16;
   localparam int BINS = 9;
+  localparam int SLOTS = chf_pkg::MAX_SLOTS;
 
   static longint cycles;
   static longint steps;
@@ -55,9 +56,9 @@ class chf_probe_log;
   static longint occupied_sum;
   static int     occupied_min;
   static int     occupied_max;
-  static longint selected_bins      [BINS];
-  static longint pass_bins          [BINS];
-  static longint replay_bins        [BINS];
+  static longint selected_bins      [ BINS];
+  static longint pass_bins          [ BINS];
+  static longint replay_bins        [ BINS];
   static longint replay_groups;
   static longint lookups;
   static longint hits;
@@ -68,10 +69,10 @@ class chf_probe_log;
   static longint pending_parked;
   static longint pending_replayed;
 
-  static int     slot_selected      [ 256];
-  static int     slot_passes        [ 256];
-  static int     slot_replays       [ 256];
-  static bit     slot_open          [ 256];
+  static int     slot_selected      [SLOTS];
+  static int     slot_passes        [SLOTS];
+  static int     slot_replays       [SLOTS];
+  static bit     slot_open          [SLOTS];
 
   static longint token_cycle;
   static int     token_epoch;

@@ -21,7 +21,7 @@ module chf_bcache
     output logic token_done_valid_o,
     output token_done_t token_done_o,
     output logic wake_valid_o,
-    output logic [CFG.rays-1:0] wake_mask_o,
+    output logic [ray_slots(CFG)-1:0] wake_mask_o,
     input logic slot_free_valid_i,
     input slot_t slot_free_i,
     output logic [1:0] rd_req_valid_o,
@@ -38,7 +38,7 @@ module chf_bcache
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned RAYS = ray_slots(CFG);
   localparam int unsigned RAY_W = $clog2(RAYS);
   localparam int unsigned MSHRS = CFG.mshrs;
   localparam int unsigned MSHR_W = MSHRS > 1 ? $clog2(MSHRS) : 1;

@@ -8,7 +8,7 @@ module chf_bcache_mshr
     parameter  chf_cfg_t    CFG         = CHF_CFG,
     localparam int unsigned MSHRS       = CFG.mshrs,
     localparam int unsigned MSHR_W      = MSHRS > 1 ? $clog2(MSHRS) : 1,
-    localparam int unsigned RAY_W       = $clog2(CFG.rays),
+    localparam int unsigned RAY_W       = $clog2(ray_slots(CFG)),
     localparam int unsigned LINE_W      = ADDR_W - $clog2(BEAT_BYTES),
     localparam int unsigned SET_W       = $clog2(CFG.cache_sets),
     localparam int unsigned IND_SET_W   = $clog2(CFG.ind_sets),

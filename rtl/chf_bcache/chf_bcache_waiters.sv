@@ -6,7 +6,7 @@ module chf_bcache_waiters
   import chf_pkg::*;
 #(
     parameter  chf_cfg_t    CFG         = CHF_CFG,
-    localparam int unsigned RAYS        = CFG.rays,
+    localparam int unsigned RAYS        = ray_slots(CFG),
     localparam int unsigned MSHRS       = CFG.mshrs,
     localparam int unsigned MSHR_W      = MSHRS > 1 ? $clog2(MSHRS) : 1,
     localparam int unsigned RAY_W       = $clog2(RAYS),
@@ -357,7 +357,7 @@ module chf_bcache_waiters
     end else begin
       pick_q     <= found_above ? pick_above : pick;
       pick_any_q <= found_any;
-      if (reserve_i) pointer_q <= pick_q + 1'b1;
+      if (reserve_i) pointer_q <= pick_q == RAY_W'(RAYS - 1) ? '0 : pick_q + 1'b1;
     end
   end
 
@@ -482,7 +482,7 @@ module chf_bcache_waiters
         owner_q         <= way_pick_q;
         owner_armed_q   <= pick_issue;
         owner_blocked_q <= pick_issue && block_i[IND];
-        way_pointer_q   <= way_pick_q + 1'b1;
+        way_pointer_q   <= way_pick_q == RAY_W'(RAYS - 1) ? '0 : way_pick_q + 1'b1;
       end else if (owner_claim) begin
         owner_valid_q   <= 1'b1;
         owner_known_q   <= 1'b1;

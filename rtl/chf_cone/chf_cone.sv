@@ -45,7 +45,7 @@ module chf_cone
   localparam int unsigned SEED_STAGE = QUOTIENT_STAGE - SEED_LATENCY;
   localparam int unsigned CONE_LATENCY = QUOTIENT_STAGE + 1;
 
-  localparam int unsigned SLOT_ADDR_W = $clog2(CFG.rays);
+  localparam int unsigned SLOT_ADDR_W = $clog2(ray_slots(CFG));
 
   // The epsilon and step-scale products meet the RAM data
   if (SHORT_PRODUCT_LATENCY != FRONT_STAGE) begin : g_front_check
@@ -174,7 +174,7 @@ module chf_cone
   logic        [$bits(cone_entry_t)-1:0] stored_bits;
 
   chf_ram_1r1w #(
-      .DEPTH(CFG.rays),
+      .DEPTH(ray_slots(CFG)),
       .WIDTH($bits(cone_entry_t))
   ) u_cone_ram (
       .clk_i  (clk_i),

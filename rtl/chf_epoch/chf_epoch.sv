@@ -49,7 +49,7 @@ module chf_epoch
 );
 
   localparam int unsigned SLOTS = CFG.epoch_slots;
-  localparam int unsigned COUNT_W = $clog2(CFG.rays + CFG.jobs + 1);
+  localparam int unsigned COUNT_W = $clog2(ray_slots(CFG) + CFG.jobs + 1);
   localparam int unsigned FUTURE_WINDOW = 128;
 
   localparam int unsigned SLOT_INDEX_W = SLOTS > 1 ? $clog2(SLOTS) : 1;

@@ -32,7 +32,8 @@ module chf_fold
   localparam int unsigned OUTPUT_STAGE = ACCUM_STAGE + 1;
   localparam int unsigned FOLD_LATENCY = OUTPUT_STAGE + (CFG.smooth_blend ? BLEND_LATENCY : 0);
 
-  localparam int unsigned SLOT_ADDR_W = $clog2(CFG.rays);
+  localparam int unsigned SLOTS = ray_slots(CFG);
+  localparam int unsigned SLOT_ADDR_W = $clog2(SLOTS);
 
   if (CFG.sampler_lanes != LANES) begin : g_lane_check
     $error("chf_fold: built for %0d sampler lanes", LANES);
@@ -83,7 +84,7 @@ module chf_fold
   assign read = dist_valid_i && dist_i.side.kind == PASS_REPLAY && dist_i.side.group_first;
 
   chf_ram_1r1w #(
-      .DEPTH(CFG.rays),
+      .DEPTH(SLOTS),
       .WIDTH(ENTRY_W)
   ) u_fold_ram (
       .clk_i  (clk_i),
@@ -521,8 +522,8 @@ module chf_fold
 
 `ifdef CHF_FOLD_PROPERTIES
   // Candidates selected by the step of each slot and those folded so far
-  logic [   CFG.rays-1:0][CANDS-1:0] step_selected_q;
-  logic [   CFG.rays-1:0][CANDS-1:0] step_folded_q;
+  logic [      SLOTS-1:0][CANDS-1:0] step_selected_q;
+  logic [      SLOTS-1:0][CANDS-1:0] step_folded_q;
   logic [SLOT_ADDR_W-1:0]            step_slot;
   logic                              step_pass;
   logic                              step_start;

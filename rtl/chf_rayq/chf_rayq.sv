@@ -42,7 +42,7 @@ module chf_rayq
     output issue_t issue_o,
     input logic [1:0] credit_i,
     input logic wake_valid_i,
-    input logic [CFG.rays-1:0] wake_mask_i,
+    input logic [ray_slots(CFG)-1:0] wake_mask_i,
     input logic writeback_valid_i,
     input writeback_t writeback_i,
     output logic admit_valid_o,
@@ -247,9 +247,9 @@ module chf_rayq
   // Admission
   // ==========================================================================
 
-  issue_t                slot_record;
-  logic                  bad_list;
-  logic   [CFG.rays-1:0] slot_is_free;
+  issue_t                      slot_record;
+  logic                        bad_list;
+  logic   [ray_slots(CFG)-1:0] slot_is_free;
 
   chf_rayq_admit #(
       .CFG   (CFG),

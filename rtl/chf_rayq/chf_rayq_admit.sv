@@ -9,55 +9,56 @@ module chf_rayq_admit
     parameter int unsigned RAY_W  = 224,
     parameter int unsigned LIST_W = 72
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           head_valid_i,
-    input  job_t                           head_job_i,
-    input  logic                           head_ray_error_i,
-    input  logic                           head_list_error_i,
-    output logic                           pop_o,
-    output logic                           read_o,
-    input  logic          [     RAY_W-1:0] ray_data_i,
-    input  logic          [    LIST_W-1:0] list_data_i,
-    input  job_t                           admit_job_i,
-    input  logic                           admit_open_i,
-    input  logic                           admit_discard_i,
-    input  epoch_t                         admit_epoch_i,
-    input  logic          [          31:0] admit_index_i,
-    input  logic                           admit_first_i,
-    input  logic                           admit_first_general_i,
-    input  logic                           first_valid_i,
-    input  job_t                           first_job_i,
-    input  epoch_t                         first_epoch_i,
-    input  logic          [  CFG.jobs-1:0] lead_ready_i,
-    input  logic          [  CFG.jobs-1:0] lead_ray_error_i,
-    input  logic          [  CFG.jobs-1:0] lead_list_error_i,
-    output logic                           lead_read_o,
-    output job_t                           lead_read_job_o,
-    input  logic          [     RAY_W-1:0] lead_ray_data_i,
-    input  logic          [    LIST_W-1:0] lead_list_data_i,
-    output logic                           admit_take_o,
-    output logic                           first_take_o,
-    output job_t                           first_take_job_o,
-    output logic                           admit_busy_o,
-    input  epoch_params_t [MAX_EPOCHS-1:0] params_i,
-    input  logic                           slot_free_valid_i,
-    input  slot_t                          slot_free_i,
-    input  logic          [  CFG.rays-1:0] slot_is_free_i,
-    output logic                           admit_valid_o,
-    output admit_t                         admit_o,
-    output issue_t                         record_o,
-    output logic                           bad_list_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               head_valid_i,
+    input  job_t                               head_job_i,
+    input  logic                               head_ray_error_i,
+    input  logic                               head_list_error_i,
+    output logic                               pop_o,
+    output logic                               read_o,
+    input  logic          [         RAY_W-1:0] ray_data_i,
+    input  logic          [        LIST_W-1:0] list_data_i,
+    input  job_t                               admit_job_i,
+    input  logic                               admit_open_i,
+    input  logic                               admit_discard_i,
+    input  epoch_t                             admit_epoch_i,
+    input  logic          [              31:0] admit_index_i,
+    input  logic                               admit_first_i,
+    input  logic                               admit_first_general_i,
+    input  logic                               first_valid_i,
+    input  job_t                               first_job_i,
+    input  epoch_t                             first_epoch_i,
+    input  logic          [      CFG.jobs-1:0] lead_ready_i,
+    input  logic          [      CFG.jobs-1:0] lead_ray_error_i,
+    input  logic          [      CFG.jobs-1:0] lead_list_error_i,
+    output logic                               lead_read_o,
+    output job_t                               lead_read_job_o,
+    input  logic          [         RAY_W-1:0] lead_ray_data_i,
+    input  logic          [        LIST_W-1:0] lead_list_data_i,
+    output logic                               admit_take_o,
+    output logic                               first_take_o,
+    output job_t                               first_take_job_o,
+    output logic                               admit_busy_o,
+    input  epoch_params_t [    MAX_EPOCHS-1:0] params_i,
+    input  logic                               slot_free_valid_i,
+    input  slot_t                              slot_free_i,
+    input  logic          [ray_slots(CFG)-1:0] slot_is_free_i,
+    output logic                               admit_valid_o,
+    output admit_t                             admit_o,
+    output issue_t                             record_o,
+    output logic                               bad_list_o
 );
 
   // ==========================================================================
   // Parameters
   // ==========================================================================
 
-  localparam int unsigned RAYS = CFG.rays;
-  localparam int unsigned SLOT_BITS = $clog2(RAYS);
+  localparam int unsigned GENERAL = CFG.rays;
   localparam int unsigned RESERVED = CFG.epoch_slots;
-  localparam int unsigned GENERAL = RAYS - RESERVED;
+  localparam int unsigned SLOTS = ray_slots(CFG);
+  localparam int unsigned SLOT_BITS = $clog2(SLOTS);
+  localparam int unsigned GENERAL_BITS = $clog2(GENERAL);
   localparam int unsigned JOB_BITS = $clog2(CFG.jobs);
 
   // Stage latencies
@@ -76,12 +77,12 @@ module chf_rayq_admit
     logic        list_error;
   } admit_side_t;
 
-  if (RAYS < 2 || RAYS > MAX_RAYS || (1 << SLOT_BITS) != RAYS) begin : g_rays_check
+  if (GENERAL < 2 || GENERAL > MAX_RAYS || (1 << GENERAL_BITS) != GENERAL) begin : g_rays_check
     $error("chf_rayq_admit: rays must be a power of two from 2 to %0d", MAX_RAYS);
   end
 
-  if (RESERVED < 1 || GENERAL < RESERVED) begin : g_reserved_check
-    $error("chf_rayq_admit: too few ray slots for one reserved slot per epoch slot");
+  if (RESERVED < 1 || RESERVED > MAX_EPOCHS) begin : g_reserved_check
+    $error("chf_rayq_admit: one reserved slot per epoch slot, 1 to %0d", MAX_EPOCHS);
   end
 
   if (ADMIT_SIDE_LATENCY != ADMIT_READ_LATENCY) begin : g_latency_check
@@ -97,31 +98,29 @@ module chf_rayq_admit
   // ==========================================================================
 
   // A general slot is held from its hand-out to its slot_free. The free ones
-  // are picked round-robin in two stages. The top RESERVED slots each belong
-  // to one epoch slot and are never picked.
-  typedef logic [SLOT_BITS-1:0] index_t;
+  // are picked round-robin in two stages. The RESERVED slots above the
+  // general ones each belong to one epoch slot and are never picked.
+  typedef logic [GENERAL_BITS-1:0] index_t;
 
-  localparam logic [RAYS-1:0] GENERAL_MASK = {RAYS{1'b1}} >> RESERVED;
-
-  logic   [RAYS-1:0] held_q;
-  logic   [RAYS-1:0] open_slots;
-  logic   [RAYS-1:0] hand_hot;
-  logic   [RAYS-1:0] release_hot;
-  index_t            pick_slot;
-  slot_t             next_slot;
-  slot_t             reserved_slot;
-  logic              slot_ready;
-  logic              free_reserved;
-  logic              free_general;
-  logic              general_take;
+  logic   [GENERAL-1:0] held_q;
+  logic   [GENERAL-1:0] open_slots;
+  logic   [GENERAL-1:0] hand_hot;
+  logic   [GENERAL-1:0] release_hot;
+  index_t               pick_slot;
+  slot_t                next_slot;
+  slot_t                reserved_slot;
+  logic                 slot_ready;
+  logic                 free_reserved;
+  logic                 free_general;
+  logic                 general_take;
 
   assign next_slot     = slot_t'(pick_slot);
   assign reserved_slot = slot_t'(GENERAL) + slot_t'(first_epoch_i);
   assign free_reserved = slot_free_i[SLOT_BITS-1:0] >= SLOT_BITS'(GENERAL);
   assign free_general  = slot_free_valid_i && !free_reserved;
-  assign open_slots    = ~held_q & GENERAL_MASK;
-  assign hand_hot      = general_take ? RAYS'(1) << pick_slot : '0;
-  assign release_hot   = free_general ? RAYS'(1) << slot_free_i[SLOT_BITS-1:0] : '0;
+  assign open_slots    = ~held_q;
+  assign hand_hot      = general_take ? GENERAL'(1) << pick_slot : '0;
+  assign release_hot   = free_general ? GENERAL'(1) << slot_free_i[GENERAL_BITS-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,7 +131,7 @@ module chf_rayq_admit
   end
 
   chf_rayq_pick #(
-      .SLOTS(RAYS)
+      .SLOTS(GENERAL)
   ) u_free_pick (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -313,7 +312,7 @@ module chf_rayq_admit
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [RAYS-1:0] listed_q;
+  logic [SLOTS-1:0] listed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,7 +357,7 @@ module chf_rayq_admit
 
   a_free_general_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_general |-> held_q[slot_free_i[SLOT_BITS-1:0]]);
+      free_general |-> held_q[slot_free_i[GENERAL_BITS-1:0]]);
 
   a_hand_out_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) general_take |-> open_slots[pick_slot]);

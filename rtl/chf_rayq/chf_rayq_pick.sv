@@ -19,7 +19,8 @@ module chf_rayq_pick #(
   // ==========================================================================
 
   localparam int unsigned MEMBERS = SLOTS >= 16 ? 16 : SLOTS;
-  localparam int unsigned GROUPS = SLOTS / MEMBERS;
+  localparam int unsigned GROUPS = (SLOTS + MEMBERS - 1) / MEMBERS;
+  localparam int unsigned PADDED = GROUPS * MEMBERS;
   localparam int unsigned MEMBER_BITS = $clog2(MEMBERS);
   localparam int unsigned GROUP_BITS = GROUPS > 1 ? $clog2(GROUPS) : 1;
 
@@ -30,8 +31,8 @@ module chf_rayq_pick #(
   typedef logic [GROUP_BITS-1:0] group_t;
   typedef logic [SLOT_BITS-1:0] slot_t;
 
-  if (SLOTS < 2 || (1 << SLOT_BITS) != SLOTS) begin : g_slots_check
-    $error("chf_rayq_pick: slots must be a power of two of at least 2");
+  if (SLOTS < 2 || SLOT_BITS != $clog2(SLOTS)) begin : g_slots_check
+    $error("chf_rayq_pick: at least 2 slots and a slot index of $clog2(SLOTS) bits");
   end
 
 
@@ -67,23 +68,28 @@ module chf_rayq_pick #(
   // Stage 1: one candidate per group
   // ==========================================================================
 
+  // A slot count that is not a multiple of 16 leaves the last group short.
+  // Its missing members are never ready.
+  logic    [PADDED-1:0] ready;
   logic    [GROUPS-1:0] candidate_valid_q;
   member_t              candidate_q       [GROUPS];
   member_t              member_last_q     [GROUPS];
+
+  assign ready = PADDED'(ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       candidate_valid_q <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        candidate_valid_q[g] <= |ready_i[g*MEMBERS+:MEMBERS];
+        candidate_valid_q[g] <= |ready[g*MEMBERS+:MEMBERS];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int g = 0; g < GROUPS; g++) begin
-      candidate_q[g] <= member_pick(ready_i[g*MEMBERS+:MEMBERS], member_last_q[g]);
+      candidate_q[g] <= member_pick(ready[g*MEMBERS+:MEMBERS], member_last_q[g]);
     end
   end
 
@@ -130,21 +136,24 @@ module chf_rayq_pick #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [SLOTS-1:0] ready_q;
+  logic [PADDED-1:0] ready_q;
 
   always_ff @(posedge clk_i) begin
-    ready_q <= ready_i;
+    ready_q <= ready;
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_candidate_checks
     a_candidate_from_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni) candidate_valid_q[g] |-> $past(
-        |ready_i[g*MEMBERS+:MEMBERS], PICK_LATENCY
+        |ready[g*MEMBERS+:MEMBERS], PICK_LATENCY
     ));
   end
 
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> valid_o);
+
+  a_pick_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> 32'(slot_o) < SLOTS);
 
   a_pick_was_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> ready_q[slot_o]);

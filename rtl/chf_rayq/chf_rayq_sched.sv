@@ -7,39 +7,39 @@ module chf_rayq_sched
 #(
     parameter chf_cfg_t CFG = CHF_CFG
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         slot_write_i,
-    input  issue_t                       slot_record_i,
-    input  job_t                         slot_job_i,
-    input  logic        [MAX_EPOCHS-1:0] epoch_live_i,
-    input  logic                         token_request_i,
-    input  epoch_t                       token_epoch_i,
-    input  logic                         token_done_valid_i,
-    input  token_done_t                  token_done_i,
-    output logic                         issue_valid_o,
-    output issue_t                       issue_o,
-    input  logic        [           1:0] credit_i,
-    input  logic                         wake_valid_i,
-    input  logic        [  CFG.rays-1:0] wake_mask_i,
-    input  logic                         writeback_valid_i,
-    input  writeback_t                   writeback_i,
-    input  logic                         slot_free_valid_i,
-    input  slot_t                        slot_free_i,
-    input  logic        [  CFG.jobs-1:0] job_aborted_i,
-    output logic        [  CFG.rays-1:0] free_o,
-    output logic                         stat_step_o,
-    output logic                         stat_replay_o,
-    output logic                         stat_token_o,
-    output logic                         stat_finish_o,
-    output logic                         busy_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             slot_write_i,
+    input  issue_t                           slot_record_i,
+    input  job_t                             slot_job_i,
+    input  logic        [    MAX_EPOCHS-1:0] epoch_live_i,
+    input  logic                             token_request_i,
+    input  epoch_t                           token_epoch_i,
+    input  logic                             token_done_valid_i,
+    input  token_done_t                      token_done_i,
+    output logic                             issue_valid_o,
+    output issue_t                           issue_o,
+    input  logic        [               1:0] credit_i,
+    input  logic                             wake_valid_i,
+    input  logic        [ray_slots(CFG)-1:0] wake_mask_i,
+    input  logic                             writeback_valid_i,
+    input  writeback_t                       writeback_i,
+    input  logic                             slot_free_valid_i,
+    input  slot_t                            slot_free_i,
+    input  logic        [      CFG.jobs-1:0] job_aborted_i,
+    output logic        [ray_slots(CFG)-1:0] free_o,
+    output logic                             stat_step_o,
+    output logic                             stat_replay_o,
+    output logic                             stat_token_o,
+    output logic                             stat_finish_o,
+    output logic                             busy_o
 );
 
   // ==========================================================================
   // Parameters
   // ==========================================================================
 
-  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned RAYS = ray_slots(CFG);
   localparam int unsigned SLOT_BITS = $clog2(RAYS);
   localparam int unsigned DEPTH = CFG.pass_fifo_depth;
   localparam int unsigned CREDIT_W = $clog2(DEPTH + 3);

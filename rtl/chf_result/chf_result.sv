@@ -42,7 +42,7 @@ module chf_result
   // Parameters
   // ==========================================================================
 
-  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned RAYS = ray_slots(CFG);
   localparam int unsigned JOBS = CFG.jobs;
   localparam int unsigned RAY_W = RAYS > 1 ? $clog2(RAYS) : 1;
   localparam int unsigned JOB_INDEX_W = JOBS > 1 ? $clog2(JOBS) : 1;

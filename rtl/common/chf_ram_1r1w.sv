@@ -225,12 +225,20 @@ module chf_ram_1r1w #(
   else $error("chf_ram_1r1w read and write of address %0d in one cycle", raddr_i);
 
   if (DEPTH < (1 << ADDR_WIDTH)) begin : g_range_check
+    // Flops that miss the falling edge of an asynchronous reset take the
+    // reset at the first clock edge, so the enables are checked from the second
+    logic started_q;
+
+    initial started_q = 1'b0;
+
+    always @(posedge clk_i) started_q <= 1'b1;
+
     a_read_range :
-    assert property (@(posedge clk_i) re_i |-> raddr_i < ADDR_WIDTH'(DEPTH))
+    assert property (@(posedge clk_i) started_q && re_i |-> raddr_i < ADDR_WIDTH'(DEPTH))
     else $error("chf_ram_1r1w read address %0d out of range", raddr_i);
 
     a_write_range :
-    assert property (@(posedge clk_i) we_i |-> waddr_i < ADDR_WIDTH'(DEPTH))
+    assert property (@(posedge clk_i) started_q && we_i |-> waddr_i < ADDR_WIDTH'(DEPTH))
     else $error("chf_ram_1r1w write address %0d out of range", waddr_i);
   end
 `endif

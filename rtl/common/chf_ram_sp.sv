@@ -219,8 +219,16 @@ module chf_ram_sp #(
 
 `ifndef SYNTHESIS
   if (DEPTH < (1 << ADDR_WIDTH)) begin : g_range_check
+    // Flops that miss the falling edge of an asynchronous reset take the
+    // reset at the first clock edge, so the enables are checked from the second
+    logic started_q;
+
+    initial started_q = 1'b0;
+
+    always @(posedge clk_i) started_q <= 1'b1;
+
     a_addr_range :
-    assert property (@(posedge clk_i) en_i |-> addr_i < ADDR_WIDTH'(DEPTH))
+    assert property (@(posedge clk_i) started_q && en_i |-> addr_i < ADDR_WIDTH'(DEPTH))
     else $error("chf_ram_sp address %0d out of range", addr_i);
   end
 `endif

@@ -25,7 +25,7 @@ module bcache_owner_case
   localparam int PICK_AT_ISSUE = 8;
   localparam int FULL_OWNER = 9;
 
-  localparam int RAYS = CFG.rays;
+  localparam int RAYS = int'(ray_slots(CFG));
   localparam int MSHRS = CFG.mshrs;
   localparam int RAY_W = $clog2(RAYS);
   localparam int MSHR_W = MSHRS > 1 ? $clog2(MSHRS) : 1;

@@ -31,7 +31,7 @@ module bcache_scenario
   localparam int OWNER_LEAVES = 5;
   localparam int REISSUE = 6;
 
-  localparam int RAYS = CFG.rays;
+  localparam int RAYS = int'(ray_slots(CFG));
   localparam int MSHRS = CFG.mshrs;
   localparam int THRASH_RAYS = 40;
   localparam int FINISH_LIMIT = 40000;

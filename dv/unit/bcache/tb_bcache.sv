@@ -10,7 +10,7 @@ module tb_bcache;
   // ==========================================================================
 
   localparam chf_cfg_t CFG = CHF_CFG;
-  localparam int RAYS = CFG.rays;
+  localparam int RAYS = int'(ray_slots(CFG));
   localparam int MSHRS = CFG.mshrs;
   localparam int RAY_W = $clog2(RAYS);
 

@@ -73,7 +73,7 @@ module tb_cone;
     longint unsigned steps;
   } expect_t;
 
-  ray_t    rays  [CFG.rays];
+  ray_t    rays  [ray_slots(CFG)];
   expect_t queue [$];
 
   // Coverage of the cases the step rules single out
@@ -394,7 +394,7 @@ module tb_cone;
       found = 0;
       if (feeding && issued < RECORDS && $urandom_range(7) != 0) begin
         for (int attempt = 0; attempt < 8 && !found; attempt++) begin
-          slot  = $urandom_range(CFG.rays - 1);
+          slot  = $urandom_range(ray_slots(CFG) - 1);
           found = !rays[slot].busy;
         end
       end
@@ -474,7 +474,7 @@ module tb_cone;
     params[3].scalars.step_limit = 16'($urandom_range(64));
     params[3].scalars.k = 16'($urandom_range(300));
 
-    for (int slot = 0; slot < CFG.rays; slot++) rays[slot] = '{default: 0};
+    for (int slot = 0; slot < ray_slots(CFG); slot++) rays[slot] = '{default: 0};
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);

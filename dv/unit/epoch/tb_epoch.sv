@@ -517,7 +517,7 @@ module tb_epoch;
       if (jobs[i].state == JOB_ADMITTING) begin
         if (jobs[i].rays_left > 0) begin
           // Rays in flight never exceed the ray slots
-          if (ray_epochs.size() >= CFG.rays) break;
+          if (ray_epochs.size() >= ray_slots(CFG)) break;
           ray_admit       = 1'b1;
           ray_admit_epoch = epoch_t'(jobs[i].slot);
           ray_epochs.push_back(jobs[i].slot);

@@ -66,7 +66,7 @@ module tb_fold;
     bit    check_distance;
   } expect_t;
 
-  slot_state_t     slots [CFG.rays];
+  slot_state_t     slots [ray_slots(CFG)];
   expect_t         queue [       $];
   dist_pass_t      passes[       $];
   longint unsigned cycle;
@@ -383,7 +383,7 @@ module tb_fold;
       cycle <= cycle + 1;
       check_outputs();
       if (passes.size() == 0 && feeding && groups < GROUPS && $urandom_range(3) != 0) begin
-        slot = $urandom_range(CFG.rays - 1);
+        slot = $urandom_range(ray_slots(CFG) - 1);
         if (slots[slot].free_at <= cycle) begin
           new_group(slot);
           groups <= groups + 1;
@@ -419,7 +419,7 @@ module tb_fold;
     params[3].scalars.blend_radius = fix_t'($urandom_range(4095, 1));
     params[3].scalars.blend_factor = fix_t'($urandom());
 
-    for (int slot = 0; slot < CFG.rays; slot++) slots[slot] = '{default: 0};
+    for (int slot = 0; slot < ray_slots(CFG); slot++) slots[slot] = '{default: 0};
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);

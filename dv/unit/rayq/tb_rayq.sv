@@ -10,8 +10,8 @@ module tb_rayq;
   // ==========================================================================
 
   localparam chf_cfg_t CFG = CHF_CFG;
-  localparam int RAYS = CFG.rays;
-  localparam int GENERAL = RAYS - int'(CFG.epoch_slots);
+  localparam int RAYS = int'(ray_slots(CFG));
+  localparam int GENERAL = int'(CFG.rays);
   // COMMIT response at the commit pulse, token request one cycle later
   localparam int FIRST_RAY_BOUND = 15;
   localparam int JOBS_POSTED = 60;

@@ -6,7 +6,7 @@ module tb_result;
   import chf_pkg::*;
 
   localparam chf_cfg_t CFG = CHF_CFG;
-  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned RAYS = ray_slots(CFG);
   localparam int unsigned JOBS = CFG.jobs;
   localparam int unsigned RANDOM_JOBS = 400;
   localparam int unsigned FREE_BOUND = 2;
