@@ -242,18 +242,29 @@ it.
 4 Ray slots
 ===========
 
-The top ``CFG.epoch_slots`` ray slots are reserved, one per epoch slot (slot
-``rays - epoch_slots + e`` for epoch slot e). A reserved slot takes only the
-first ray admitted under each epoch that occupies its epoch slot, so a new
-epoch never waits for a general slot to be freed. A reserved slot is free
-again before its epoch slot can be reused, because the epoch slot is released
-only after that ray's ``slot_free``. The other slots are general. A general
-slot is held from its hand-out to its ``slot_free``, and the free ones are
-picked round-robin in two stages, like the ready slots below. A freed slot
-can be handed out again two cycles after its ``slot_free``.
+A build has ``ray_slots(CFG)`` ray slots, the ``CFG.rays`` general slots
+followed by one reserved slot per epoch slot (slot ``rays + e`` for epoch
+slot e). The full and stripped builds have 260 slots, the layout build 68 and
+the formal build 10. Every general slot can hold a ray of any epoch, so a run
+with a single live epoch keeps all ``CFG.rays`` of them busy. A general slot
+is held from its hand-out to its ``slot_free``, and the free ones are picked
+round-robin in two stages, like the ready slots below. A freed slot can be
+handed out again two cycles after its ``slot_free``.
+
+A reserved slot takes only the first ray admitted under each epoch that
+occupies its epoch slot, so a new epoch never waits for a general slot to be
+freed. A reserved slot is free again before its epoch slot can be reused,
+because the epoch slot is released only after that ray's ``slot_free``.
+General rays never take a reserved slot. The slot index (``slot_t``) has
+``SLOT_W`` (9) bits, enough for 256 general and four reserved slots, and
+every per-slot array, mask and RAM of ``chf_rayq``, ``chf_bcache``,
+``chf_fold``, ``chf_cone`` and ``chf_result`` is sized by ``ray_slots(CFG)``.
 
 A slot is free, ready, in flight, parked or done. The scheduler picks one
-ready slot per cycle, round-robin, in two stages. A record for a slot is
+ready slot per cycle, round-robin, in two stages. The first stage picks within
+groups of 16 slots and the second among the groups, so the 260 slots of the
+full build form 17 groups, the last of which holds only the four reserved
+slots. A record for a slot is
 issued only when the slot's epoch has finished its copy tokens. A ray of an
 aborted job is issued as FINISH with ABORTED. Tokens of a new epoch are
 issued ahead of any ray.
@@ -276,6 +287,36 @@ Progress    Every READY,  t and the pending mask. A READY write-back writes
             PARK          the t its group was issued with (``chf_cone``
             write-back    asserts it), so it keeps t.
 =========== ============= ==================================================
+
+The per-slot RAMs are 260 rows deep in the full build. A macro array of
+that depth would need a third row of macros for four rows, so ``chf_ram_1r1w``
+and ``chf_ram_sp`` keep the macros of the power-of-two part and hold the rows
+above it in flops (``macro_spare_rows`` in ``chf_pkg``). The split is taken
+when it needs less macro area than the whole depth and the extra rows hold at
+most 1,024 bits. The spare rows are written and read in the same cycles as
+the macro rows, their read data is registered like a macro read, and the
+output register selects between the two, so the read latency stays
+``RAM_READ_LATENCY`` and the output holds between reads. The following table
+gives the per-slot RAMs of the full build. Every one of them keeps the
+macros it had with 256 slots.
+
+============ ===== ================= ========== ==========
+RAM          Width Macros            Flop bits  Unit
+============ ===== ================= ========== ==========
+Static       252   8 regfile 128x64  1,008      chf_rayq
+Progress     40    2 regfile 128x64  160        chf_rayq
+Fold         72    4 regfile 128x64  288        chf_fold
+Cone         105   4 regfile 128x64  420        chf_cone
+Record       36    2 regfile 128x64  144        chf_result
+Result       64    2 regfile 128x64  256        chf_result
+============ ===== ================= ========== ==========
+
+The fold RAM of the stripped build is 40 bits wide, with two macros and 160
+flop bits. In the layout build the same RAMs are 68 rows deep and keep the
+``fakeregfile_64x64`` macros of 64 rows. Its result RAM (68 by 64 bits) is
+above the 4,096-bit flop limit, so it takes one ``fakeregfile_64x64`` and
+256 flop bits where it was flops with 64 slots. The progress and record RAMs
+of the layout build stay in flops.
 
 Wake-ups arrive as ``wake_mask_i`` with ``wake_valid_i``. A parked slot in
 the mask becomes ready. A slot in flight records the wake-up in its wake flag,

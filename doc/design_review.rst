@@ -263,9 +263,13 @@ The following table gives the findings.
      - With one live epoch, three reserved slots stay empty, so a steady run
        has at most 253 rays in flight against the 256 of the requirement
      - Medium
-     - None in this release. Reserved slots placed beyond the 256 general
-       ones would remove it
-     - Known issue, ``make perf`` reports the occupancy
+     - The reserved slots are placed after the general ones (256 + 4 slots,
+       64 + 4 in the layout build), so every general slot can hold a ray of
+       the live epoch. The per-slot RAMs keep their macros and hold the four
+       extra rows in flops
+     - ``dv/unit/rayq`` (every general slot busy under one epoch, reserved
+       slots only for first rays), ``dv/unit/ram`` (260- and 68-row
+       mappings), ``perf`` and ``overlap_perf`` report the rays in flight
    * - A4
      - Two unselected candidates within the blend radius of each other enter
        the blend as one box floor, so the blended distance exceeds the true

@@ -453,17 +453,19 @@ sample (x, y, z) is at byte offset
 -------------
 
 The rays of a job are admitted in index order, and jobs in ring order, into
-free ray slots (256 in the full build). A ray is admitted under its job's
-epoch.
+free general ray slots. A ray is admitted under its job's epoch. The number
+of general slots is the ray field of CONFIG (256 in the full and stripped
+builds, 64 in the layout build), and any general slot can hold a ray of any
+epoch, so a single live epoch can have that many rays in flight.
 
-One ray slot per epoch slot is reserved (four in the full build). It holds
-only the first ray admitted under each epoch that takes that epoch slot. That
-ray is admitted ahead of the remaining rays of earlier jobs, so a new epoch
-starts without waiting for a general slot to be freed. The reserved slot is
-always free when its epoch slot is taken, because an epoch slot is reused
-only after its slot has been released, which needs the result of every ray
-of its epoch. Every other ray uses the general slots in
-the order above. If a COMMIT takes its epoch slot at once, and the first
+Beyond the general slots there is one reserved ray slot per epoch slot (four
+in the full build, so 260 slots in all). It holds only the first ray admitted
+under each epoch that takes that epoch slot. That ray is admitted ahead of
+the remaining rays of earlier jobs, so a new epoch starts without waiting for
+a general slot to be freed. The reserved slot is always free when its epoch
+slot is taken, because an epoch slot is reused only after its slot has been
+released, which needs the result of every ray of its epoch. Every other ray
+uses the general slots in the order above. If a COMMIT takes its epoch slot at once, and the first
 job bound to that epoch was fetched and its first ray record and list were
 read before the COMMIT, that ray is admitted within 16 cycles of the COMMIT
 write's response. The unit reads ahead the first ray record and list of a
