@@ -154,6 +154,13 @@ package chf_pkg;
     return offset;
   endfunction
 
+  // General ray slots first, then one reserved slot per epoch slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned ray_slots(chf_cfg_t cfg);
+    return cfg.rays + cfg.epoch_slots;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Every RAM wrapper: macro read register plus output register
   localparam int unsigned RAM_READ_LATENCY = 2;
 
@@ -217,18 +224,45 @@ package chf_pkg;
     return best;
   endfunction
 
+  function automatic longint unsigned macro_best_area(int unsigned depth, int unsigned width,
+                                                      macro_shapes_t shapes, int unsigned kinds);
+    return macro_placed_area(depth, width, shapes[macro_best_kind(depth, width, shapes, kinds)]);
+  endfunction
+
+  // Rows above a power of two that a wrapper keeps in flops beside the
+  // macros, or 0. They are split off only when the macros of the power-of-two
+  // part take less area and the extra rows hold at most spare_bits.
+  function automatic int unsigned macro_spare_rows(int unsigned depth, int unsigned width,
+                                                   macro_shapes_t shapes, int unsigned kinds,
+                                                   int unsigned spare_bits);
+    int unsigned     low;
+    int unsigned     spare;
+    longint unsigned low_area;
+    longint unsigned whole_area;
+    low        = depth > 2 ? 1 << (ceil_log2(depth) - 1) : depth;
+    low_area   = macro_best_area(low, width, shapes, kinds);
+    whole_area = macro_best_area(depth, width, shapes, kinds);
+    spare      = 0;
+    if (depth > low && depth < 2 * low && (depth - low) * width <= spare_bits &&
+        low_area < whole_area)
+      spare = depth - low;
+    return spare;
+  endfunction
+
   // ==========================================================================
   // Field widths
   // ==========================================================================
 
   // Struct fields are sized for the largest build; arrays use the config.
+  // The slot index also covers the reserved slots above the general ones.
   localparam int unsigned MAX_RAYS = 256;
-  localparam int unsigned SLOT_W = 8;
+  localparam int unsigned MAX_EPOCHS = 4;
+  localparam int unsigned MAX_SLOTS = MAX_RAYS + MAX_EPOCHS;
+  localparam int unsigned SLOT_W = $clog2(MAX_SLOTS);
   localparam int unsigned CANDS = 8;
   localparam int unsigned CAND_W = 3;
   localparam int unsigned LANES = 4;
   localparam int unsigned LANE_W = 2;
-  localparam int unsigned MAX_EPOCHS = 4;
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned INSTANCES = 16;

@@ -42,7 +42,7 @@ module chf_result
   // Parameters
   // ==========================================================================
 
-  localparam int unsigned RAYS = CFG.rays;
+  localparam int unsigned RAYS = ray_slots(CFG);
   localparam int unsigned COMPLETIONS = CFG.completions;
   localparam int unsigned RAY_W = RAYS > 1 ? $clog2(RAYS) : 1;
   localparam int unsigned COMPLETION_INDEX_W = COMPLETIONS > 1 ? $clog2(COMPLETIONS) : 1;

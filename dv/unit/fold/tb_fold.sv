@@ -67,9 +67,9 @@ module tb_fold;
   } expect_t;
 
   fold_params_t    [MAX_EPOCHS-1:0] scene;
-  slot_state_t                      slots [CFG.rays];
-  expect_t                          queue [       $];
-  dist_pass_t                       passes[       $];
+  slot_state_t                      slots [ray_slots(CFG)];
+  expect_t                          queue [             $];
+  dist_pass_t                       passes[             $];
   longint unsigned                  cycle;
 
   // Coverage
@@ -384,7 +384,7 @@ module tb_fold;
       cycle <= cycle + 1;
       check_outputs();
       if (passes.size() == 0 && feeding && groups < GROUPS && $urandom_range(3) != 0) begin
-        slot = $urandom_range(CFG.rays - 1);
+        slot = $urandom_range(ray_slots(CFG) - 1);
         if (slots[slot].free_at <= cycle) begin
           new_group(slot);
           groups <= groups + 1;
@@ -418,7 +418,7 @@ module tb_fold;
     scene[3].blend_factor = fix_t'($urandom());
     params = CFG.smooth_blend ? scene : '0;
 
-    for (int slot = 0; slot < CFG.rays; slot++) slots[slot] = '{default: 0};
+    for (int slot = 0; slot < ray_slots(CFG); slot++) slots[slot] = '{default: 0};
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
