@@ -21,6 +21,7 @@ module fv_waiters
     input logic [       1:0][MSHRS-1:0] merge_target_i,
     input logic [       1:0]            direct_i,
     input logic                         issue_i,
+    input logic                         finish_i,
     input logic [       1:0]            join_i,
     input logic [ MSHRS-1:0]            poison_i,
     input logic [ MSHRS-1:0]            fill_i,
@@ -105,6 +106,10 @@ module fv_waiters
   logic             pick_valid;
   logic [MSHRS-1:0] pinned;
   logic [ RAYS-1:0] waiting;
+  logic             hold_valid;
+  logic             hold_ind;
+  logic [SET_W-1:0] hold_set;
+  logic [RAY_W-1:0] hold_owner;
 
   chf_bcache_waiters #(
       .CFG(CFG)
@@ -118,6 +123,7 @@ module fv_waiters
       .merge_target_i   (merge_target_i),
       .direct_i         (direct_i),
       .issue_i          (issue_i),
+      .finish_i         (finish_i),
       .join_i           (join_i),
       .poison_i         (poison_i),
       .fill_i           (fill_i),
@@ -140,10 +146,10 @@ module fv_waiters
       .pick_o           (),
       .pinned_o         (pinned),
       .waiting_o        (waiting),
-      .hold_valid_o     (),
-      .hold_ind_o       (),
-      .hold_set_o       (),
-      .hold_owner_o     (),
+      .hold_valid_o     (hold_valid),
+      .hold_ind_o       (hold_ind),
+      .hold_set_o       (hold_set),
+      .hold_owner_o     (hold_owner),
       .wake_valid_o     (),
       .wake_mask_o      ()
   );
@@ -178,6 +184,34 @@ module fv_waiters
     else started_q <= (started_q | (issue_i ? RAYS'(1) << ray_i[IND] : '0)) & ~brick_joined;
   end
 
+  // Rays with a pass group in the cache, which leaves three cycles after its
+  // last pass reaches the brick stage, and rays whose last pass is still to
+  // reach it
+  logic [RAYS-1:0]            flight_q;
+  logic [RAYS-1:0]            ahead_q;
+  logic [     2:0]            tail_valid_q;
+  logic [     2:0][RAY_W-1:0] tail_ray_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q     <= '0;
+      ahead_q      <= '0;
+      tail_valid_q <= '0;
+      tail_ray_q   <= '0;
+    end else begin
+      tail_valid_q <= {tail_valid_q[1:0], brick_pass_i && brick_last_i};
+      tail_ray_q   <= {tail_ray_q[1:0], ray_i[BRICK]};
+      for (int r = 0; r < RAYS; r++) begin
+        if (tail_valid_q[2] && tail_ray_q[2] == RAY_W'(r)) flight_q[r] <= 1'b0;
+        if (brick_pass_i && brick_last_i && ray_i[BRICK] == RAY_W'(r)) ahead_q[r] <= 1'b0;
+        if (issue_i && ray_i[IND] == RAY_W'(r)) begin
+          flight_q[r] <= 1'b1;
+          ahead_q[r]  <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign brick_drop = (poison_i | (free_i & pinned)) & ~ind_q;
   assign brick_fill = fill_i & ~ind_q;
   assign ind_fill   = fill_i & ind_q;
@@ -209,6 +243,29 @@ module fv_waiters
       assume (u_waiters.group_q.valid == (brick_pass_i && !brick_first_i));
       assume (!u_waiters.group_q.valid || (ray_i[BRICK] == u_waiters.group_q.ray && brick_last_i));
       assume (!reserve_i || pick_valid);
+      assume (!finish_i || issue_i);
+
+      // A ray issues again and is freed only once its last group has left
+      // the cache, and its passes meet the stages only in between
+      assume (!(slot_free_valid_i && flight_q[slot_free_i]));
+      assume (!(issue_i && flight_q[ray_i[IND]]));
+      assume (!brick_pass_i || ahead_q[ray_i[BRICK]]);
+      assume (!(alloc_i[IND] || merge_i[IND] || direct_i[IND] || join_i[IND] || block_i[IND]) ||
+              issue_i || ahead_q[ray_i[IND]]);
+      assume (!(slot_free_valid_i && brick_pass_i && slot_free_i == ray_i[BRICK]));
+
+      // A ray has one pass group in flight, so no ray is at both stages
+      assume (!(brick_pass_i && ray_i[IND] == ray_i[BRICK] &&
+                (issue_i || alloc_i[IND] || merge_i[IND] || direct_i[IND] || join_i[IND] ||
+                 block_i[IND])));
+
+      // Each request has one answer, and the MSHR file never allocates in
+      // the held set for another ray. The block set is the request's set.
+      for (int c = 0; c < 2; c++) begin
+        assume (32'(alloc_i[c]) + 32'(join_i[c]) + 32'(block_i[c]) <= 1);
+        assume (!(alloc_i[c] && hold_valid && hold_ind == 1'(c) && hold_set == block_set_i[c] &&
+                  hold_owner != ray_i[c]));
+      end
       assume (!(brick_pass_i && brick_first_i) || started_q[ray_i[BRICK]]);
     end
   end
@@ -282,6 +339,19 @@ module fv_waiters
   l_group_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(u_waiters.group_q.valid && u_waiters.group_q.own) || live_brick[u_waiters.group_q.ray]);
+
+  // A pass in the cache belongs to a ray in flight
+  logic tail_lost;
+
+  always_comb begin
+    tail_lost = (ahead_q & ~flight_q) != '0;
+    for (int k = 0; k < 3; k++) begin
+      if (tail_valid_q[k] && !flight_q[tail_ray_q[k]]) tail_lost = 1'b1;
+    end
+  end
+
+  l_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tail_lost);
 
   logic unused;
   assign unused = ^{waiting};

@@ -573,6 +573,7 @@ module chf_bcache
       .merge_target_i   (merge_target),
       .direct_i         (direct),
       .issue_i          (group_start),
+      .finish_i         (group_start && carry_read.side.kind == PASS_FINISH),
       .join_i           (join_full),
       .poison_i         (poison),
       .fill_i           (fill_done),

@@ -24,6 +24,7 @@ module chf_bcache_waiters
     input  logic [       1:0][MSHRS-1:0] merge_target_i,
     input  logic [       1:0]            direct_i,
     input  logic                         issue_i,
+    input  logic                         finish_i,
     input  logic [       1:0]            join_i,
     input  logic [ MSHRS-1:0]            poison_i,
     input  logic [ MSHRS-1:0]            fill_i,
@@ -72,6 +73,10 @@ module chf_bcache_waiters
   logic [  RAYS-1:0]                          way_q;
   logic [  RAYS-1:0]                          freed;
   logic [  RAYS-1:0]                          wake;
+  logic [ RAY_W-1:0]                          owner_q;
+  logic                                       owner_full_q;
+  logic                                       owner_full_d;
+  logic [ RAY_W-1:0]                          owner_next;
 
   assign freed = slot_free_valid_i ? RAYS'(1) << slot_free_i : '0;
 
@@ -314,7 +319,9 @@ module chf_bcache_waiters
   // ==========================================================================
 
   // The pick is registered to keep the 256-bit search out of the grant path,
-  // so it is checked against the mask again before it is used.
+  // so it is checked against the mask again before it is used. A way owner
+  // that waits on a full file takes the next reservation ahead of the
+  // round-robin, and the pointer stays where it was.
   logic [RAY_W-1:0] pointer_q;
   logic [RAY_W-1:0] pick_q;
   logic             pick_any_q;
@@ -355,15 +362,15 @@ module chf_bcache_waiters
       pick_q     <= '0;
       pick_any_q <= 1'b0;
     end else begin
-      pick_q     <= found_above ? pick_above : pick;
+      pick_q     <= owner_full_d ? owner_next : found_above ? pick_above : pick;
       pick_any_q <= found_any;
-      if (reserve_i) pointer_q <= pick_q + 1'b1;
+      if (reserve_i && !owner_full_q) pointer_q <= pick_q + 1'b1;
     end
   end
 
-  assign full_waiting_o = |full_q;
+  assign full_waiting_o = full_q != '0 || owner_full_q;
   assign pick_o         = pick_q;
-  assign pick_valid_o   = pick_any_q && full_q[pick_q] && !freed[pick_q];
+  assign pick_valid_o   = !freed[pick_q] && (owner_full_q || (pick_any_q && full_q[pick_q]));
 
   // ==========================================================================
   // Way owner
@@ -371,19 +378,22 @@ module chf_bcache_waiters
 
   // One ray at a time owns the ways of the set in which it last failed to
   // find one. No other ray allocates in that set, so the owner takes the
-  // next way given back there. A turn ends when an owner's pass group, issued
-  // after it became owner, finds a way or no longer needs one, or when its
-  // slot is freed. The next owner is picked round-robin from the way mask and
-  // woken, and only with the mask empty does a ray that fails to find a way
-  // become owner at once.
+  // next way given back there. A turn ends at the last pass of a group that
+  // the owner issued after it became owner, if that group allocated in the
+  // owner's known set or waited on nothing, or when the owner's slot is
+  // freed. A group that meets a full file or waits on another line keeps the
+  // turn, because the lane of the owned set is still to be served. The next
+  // owner is picked round-robin from the way mask and woken, and only with
+  // the mask empty does a ray that fails to find a way become owner at once.
   logic             owner_valid_q;
   logic             owner_known_q;
   logic             owner_ind_q;
   logic [SET_W-1:0] owner_set_q;
-  logic [RAY_W-1:0] owner_q;
   logic             owner_armed_q;
-  logic             owner_blocked_q;
+  logic             owner_waited_q;
+  logic             owner_took_q;
   logic             owner_vacant_q;
+  logic             way_pick_fresh_q;
   logic [RAY_W-1:0] way_pointer_q;
   logic [RAY_W-1:0] way_pick_q;
   logic             way_pick_any_q;
@@ -394,6 +404,12 @@ module chf_bcache_waiters
   logic             way_found_any;
   logic             way_pick_valid;
   logic [      1:0] owner_block;
+  logic [      1:0] owner_join;
+  logic [      1:0] owner_wait;
+  logic [      1:0] owner_take;
+  logic [      1:0] pass_wait;
+  logic             owner_reserved;
+  logic             owner_full_set;
   logic             owner_issue;
   logic             owner_group_end;
   logic             turn_end;
@@ -428,17 +444,28 @@ module chf_bcache_waiters
       .index_o(way_pick)
   );
 
-  assign way_pick_valid = way_pick_any_q && way_q[way_pick_q] && !freed[way_pick_q];
+  // A pick registered before the last pointer move is not used, so picks keep
+  // round-robin order when a new owner's slot is freed at once
+  assign way_pick_valid = way_pick_any_q && way_pick_fresh_q && way_q[way_pick_q] &&
+      !freed[way_pick_q];
 
-  for (genvar c = 0; c < CACHES; c++) begin : g_owner_block
+  // Every outcome of a pass but a hit makes it wait, a replay included
+  for (genvar c = 0; c < CACHES; c++) begin : g_owner_pass
+    assign pass_wait[c] = block_i[c] || join_i[c] || merge_i[c] || direct_i[c] || alloc_i[c] ||
+        (c == BRICK && brick_replay_i);
     assign owner_block[c] = owner_valid_q && block_i[c] && ray_i[c] == owner_q;
+    assign owner_join[c] = owner_valid_q && join_i[c] && ray_i[c] == owner_q;
+    assign owner_take[c] = owner_valid_q && alloc_i[c] && ray_i[c] == owner_q && owner_known_q &&
+        owner_ind_q == 1'(c) && block_set_i[c] == owner_set_q;
+    assign owner_wait[c] = owner_valid_q && pass_wait[c] && ray_i[c] == owner_q && !owner_take[c];
   end
 
   assign owner_issue = owner_valid_q && issue_i && ray_i[IND] == owner_q;
   assign owner_group_end = owner_valid_q && brick_pass_i && brick_last_i &&
       ray_i[BRICK] == owner_q && owner_armed_q;
   assign turn_end = owner_valid_q && ((slot_free_valid_i && slot_free_i == owner_q) ||
-      (owner_group_end && !owner_blocked_q && !owner_block[BRICK]));
+      (owner_group_end && (owner_took_q || owner_take[BRICK] ||
+       (!owner_waited_q && !owner_wait[BRICK]))));
   assign owner_open = !owner_valid_q || turn_end;
   assign owner_pick = owner_open && way_pick_valid;
   assign owner_claim = owner_open && !way_pick_any_q && block_i != '0;
@@ -447,26 +474,48 @@ module chf_bcache_waiters
 
   // The hold is let go in the cycle in which the turn can end, so a ray that
   // misses the set then is not blocked by an owner that is leaving. The
-  // owner's own brick block is left out to keep the hold off the block path.
+  // owner's own brick outcome is left out to keep the hold off the grant
+  // path. Only an indirection pass of another ray meets the hold in that
+  // cycle, and it can take a way of a held indirection set only when every
+  // indirection lane of the owner's group hit, so the owner needs none.
   assign turn_ending = owner_valid_q && ((slot_free_valid_i && slot_free_i == owner_q) ||
-      (owner_group_end && !owner_blocked_q));
+      (owner_group_end && (owner_took_q || !owner_waited_q)));
+
+  // An owner that meets a full file waits for the next free MSHR ahead of
+  // every other full-file waiter, and keeps that claim through its own
+  // issues until it is granted a reservation. A finish pass gives the claim
+  // up, so an aborted owner whose result is held takes no MSHR.
+  assign owner_next = owner_pick ? way_pick_q : owner_claim ? ray_i[claim_ind] : owner_q;
+  assign owner_reserved = reserve_i && pick_q == owner_next;
+
+  always_comb begin
+    if (owner_pick) owner_full_set = pick_issue && join_i[IND];
+    else if (owner_open) owner_full_set = 1'b0;
+    else owner_full_set = (owner_full_q && !(owner_issue && finish_i)) || owner_join != '0;
+    owner_full_d = owner_full_set && !owner_reserved;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owner_valid_q   <= 1'b0;
-      owner_known_q   <= 1'b0;
-      owner_ind_q     <= 1'b0;
-      owner_set_q     <= '0;
-      owner_q         <= '0;
-      owner_armed_q   <= 1'b0;
-      owner_blocked_q <= 1'b0;
-      owner_vacant_q  <= 1'b0;
-      way_pointer_q   <= '0;
-      way_pick_q      <= '0;
-      way_pick_any_q  <= 1'b0;
+      owner_valid_q    <= 1'b0;
+      owner_known_q    <= 1'b0;
+      owner_ind_q      <= 1'b0;
+      owner_set_q      <= '0;
+      owner_q          <= '0;
+      owner_armed_q    <= 1'b0;
+      owner_waited_q   <= 1'b0;
+      owner_took_q     <= 1'b0;
+      owner_vacant_q   <= 1'b0;
+      owner_full_q     <= 1'b0;
+      way_pointer_q    <= '0;
+      way_pick_q       <= '0;
+      way_pick_any_q   <= 1'b0;
+      way_pick_fresh_q <= 1'b1;
     end else begin
-      way_pick_q     <= way_found_above ? way_pick_above : way_pick;
-      way_pick_any_q <= way_found_any;
+      way_pick_q       <= way_found_above ? way_pick_above : way_pick;
+      way_pick_any_q   <= way_found_any;
+      way_pick_fresh_q <= !owner_pick;
+      owner_full_q     <= owner_full_d;
 
       // A turn that ends on a stale pick leaves the owner vacant until a
       // pick lands, so a way given back meanwhile does not wake the mask
@@ -475,22 +524,24 @@ module chf_bcache_waiters
 
       // A ray picked in the cycle its pass group issues owns that group
       if (owner_pick) begin
-        owner_valid_q   <= 1'b1;
-        owner_known_q   <= pick_issue && block_i[IND];
-        owner_ind_q     <= 1'b1;
-        owner_set_q     <= block_set_i[IND];
-        owner_q         <= way_pick_q;
-        owner_armed_q   <= pick_issue;
-        owner_blocked_q <= pick_issue && block_i[IND];
-        way_pointer_q   <= way_pick_q + 1'b1;
+        owner_valid_q  <= 1'b1;
+        owner_known_q  <= pick_issue && block_i[IND];
+        owner_ind_q    <= 1'b1;
+        owner_set_q    <= block_set_i[IND];
+        owner_q        <= way_pick_q;
+        owner_armed_q  <= pick_issue;
+        owner_waited_q <= pick_issue && pass_wait[IND];
+        owner_took_q   <= 1'b0;
+        way_pointer_q  <= way_pick_q + 1'b1;
       end else if (owner_claim) begin
-        owner_valid_q   <= 1'b1;
-        owner_known_q   <= 1'b1;
-        owner_ind_q     <= claim_ind;
-        owner_set_q     <= block_set_i[claim_ind];
-        owner_q         <= ray_i[claim_ind];
-        owner_armed_q   <= 1'b0;
-        owner_blocked_q <= 1'b0;
+        owner_valid_q  <= 1'b1;
+        owner_known_q  <= 1'b1;
+        owner_ind_q    <= claim_ind;
+        owner_set_q    <= block_set_i[claim_ind];
+        owner_q        <= ray_i[claim_ind];
+        owner_armed_q  <= 1'b0;
+        owner_waited_q <= 1'b0;
+        owner_took_q   <= 1'b0;
       end else if (owner_open) begin
         owner_valid_q <= 1'b0;
       end else begin
@@ -503,13 +554,16 @@ module chf_bcache_waiters
           end
         end
         if (owner_issue) begin
-          owner_armed_q   <= 1'b1;
-          owner_blocked_q <= owner_block[IND];
+          owner_armed_q  <= 1'b1;
+          owner_waited_q <= owner_wait[IND];
+          owner_took_q   <= owner_take[IND];
         end else if (owner_group_end) begin
-          owner_armed_q   <= 1'b0;
-          owner_blocked_q <= 1'b0;
-        end else if (owner_block != '0) begin
-          owner_blocked_q <= 1'b1;
+          owner_armed_q  <= 1'b0;
+          owner_waited_q <= 1'b0;
+          owner_took_q   <= 1'b0;
+        end else begin
+          if (owner_wait != '0) owner_waited_q <= 1'b1;
+          if (owner_take != '0) owner_took_q <= 1'b1;
         end
       end
     end
@@ -859,9 +913,134 @@ module chf_bcache_waiters
       !(hold_valid_o && !owner_valid_q));
 
   // A pending pick leaves no owner, and a turn that can end holds no set
+  // unless the owner's own brick pass takes the way
   f_owner_leaves :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(owner_vacant_q && owner_valid_q) && !(turn_end && hold_valid_o));
+      !(owner_vacant_q && owner_valid_q) && !(turn_end && hold_valid_o && !owner_take[BRICK]));
+
+  // Turns of other rays while each ray waits in the way mask. The first
+  // cycle of a wait can meet one pick or claim made without it, and every
+  // later pick moves the pointer at least one slot nearer, so the count and
+  // the pointer's distance to the ray add up to at most RAYS.
+  logic [RAYS-1:0][COUNT_W-1:0] waiter_turns_q;
+  logic [RAYS-1:0]              waiter_way;
+  logic [RAYS-1:0]              waiter_way_next;
+  logic                         waiter_start;
+  logic                         waiter_owner_next_valid;
+  logic                         waiter_turns_over;
+  logic                         waiter_turns_far;
+  logic                         waiter_group_full_q;
+  logic                         waiter_group_full;
+  logic                         waiter_group_took_q;
+  logic                         waiter_group_took;
+  logic                         waiter_owner_freed;
+  logic                         waiter_claim_held;
+
+  assign waiter_start = owner_pick || owner_claim;
+  assign waiter_owner_next_valid = waiter_start || (owner_valid_q && !owner_open);
+
+  always_comb begin
+    waiter_turns_over = 1'b0;
+    waiter_turns_far  = 1'b0;
+    for (int unsigned r = 0; r < RAYS; r++) begin
+      waiter_way[r] = way_q[r] && !(owner_valid_q && owner_q == RAY_W'(r));
+      waiter_way_next[r] = way_d[r] && !(waiter_owner_next_valid && owner_next == RAY_W'(r));
+      if (waiter_way[r] && waiter_turns_q[r] > COUNT_W'(RAYS)) waiter_turns_over = 1'b1;
+      if (waiter_way[r] && {1'b0, waiter_turns_q[r]} + (COUNT_W + 1)'(RAY_W'(RAY_W'(r) -
+          way_pointer_q)) > (COUNT_W + 1)'(RAYS)) begin
+        waiter_turns_far = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_turns_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < RAYS; r++) begin
+        if (!waiter_way_next[r]) waiter_turns_q[r] <= '0;
+        else if (waiter_start && owner_next != RAY_W'(r)) begin
+          waiter_turns_q[r] <= waiter_turns_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Full-file joins and allocations in the owned set of the owner's group
+  assign waiter_group_full  = (owner_issue ? 1'b0 : waiter_group_full_q) || owner_join != '0;
+  assign waiter_group_took  = (owner_issue ? 1'b0 : waiter_group_took_q) || owner_take != '0;
+  assign waiter_owner_freed = owner_valid_q && slot_free_valid_i && slot_free_i == owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_group_full_q <= 1'b0;
+      waiter_group_took_q <= 1'b0;
+    end else if (owner_pick) begin
+      waiter_group_full_q <= pick_issue && join_i[IND];
+      waiter_group_took_q <= 1'b0;
+    end else if (owner_open || owner_group_end) begin
+      waiter_group_full_q <= 1'b0;
+      waiter_group_took_q <= 1'b0;
+    end else begin
+      waiter_group_full_q <= waiter_group_full;
+      waiter_group_took_q <= waiter_group_took;
+    end
+  end
+
+  // A claim made from a block that only the hold caused would park on a set
+  // with ways to give
+  assign waiter_claim_held = owner_claim && hold_valid_o && hold_ind_o == claim_ind &&
+      hold_set_o == block_set_i[claim_ind] && hold_owner_o != ray_i[claim_ind];
+
+  // At most RAYS turns of other rays start while a ray waits in the way mask
+  f_way_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !waiter_turns_over);
+
+  f_way_pointer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !waiter_turns_far);
+
+  // A group of the owner that meets a full file and takes no way keeps the turn
+  f_turn_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(owner_group_end && turn_end && !waiter_owner_freed && waiter_group_full &&
+        !waiter_group_took));
+
+  f_turn_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(owner_valid_q && waiter_group_full_q && !owner_waited_q) &&
+      !(owner_valid_q && waiter_group_took_q != owner_took_q));
+
+  // An owner that waits on a full file is the only ray that can be granted a
+  // reservation
+  f_owner_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(owner_full_q && (!owner_valid_q || pick_q != owner_q)));
+
+  f_claim_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !waiter_claim_held);
+
+`ifndef CHF_FORMAL
+  // Concurrent forms of the bounded wait for the simulation builds
+  for (genvar r = 0; r < RAYS; r++) begin : g_way_bound
+    a_way_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        waiter_way[r] |-> waiter_turns_q[r] <= COUNT_W'(RAYS))
+    else $error("chf_bcache_waiters ray %0d saw more than %0d turns in the way mask", r, RAYS);
+  end
+
+  a_turn_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owner_group_end && waiter_group_full && !waiter_group_took && !waiter_owner_freed |=>
+      owner_valid_q && owner_q == $past(
+      owner_q
+  ))
+  else $error("chf_bcache_waiters owner's turn ended on a full MSHR file");
+
+  a_owner_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserve_i && owner_full_q |-> owner_valid_q && pick_q == owner_q)
+  else $error("chf_bcache_waiters reservation passed a way owner that waits on a full file");
+`endif
   `undef CHF_WAITERS_PROPERTIES
 `endif
 
