@@ -21,9 +21,12 @@ module bcache_owner_case
   // 8: a ray picked in the cycle its last pass group issues
   // 9: an owner whose group finds the MSHR file full, against a reserved ray
   //    that the hold blocks
+  // 10: an owner whose group allocates for its indirection line and returns
+  //    without meeting the owned set
   localparam int STALE_PICK = 7;
   localparam int PICK_AT_ISSUE = 8;
   localparam int FULL_OWNER = 9;
+  localparam int OTHER_LINE = 10;
 
   localparam int RAYS = CFG.rays;
   localparam int MSHRS = CFG.mshrs;
@@ -93,6 +96,7 @@ module bcache_owner_case
       .merge_target_i   ('0),
       .direct_i         ('0),
       .issue_i          (issue),
+      .finish_i         (1'b0),
       .join_i           (join_full),
       .poison_i         ('0),
       .fill_i           ('0),
@@ -147,10 +151,11 @@ module bcache_owner_case
 
   int           errors;
   int           cycle;
-  int           issue_at   [int];
-  brick_event_t brick_at   [int];
-  int           free_at    [int];
-  bit           way_free_at[int];
+  int           issue_at    [int];
+  brick_event_t brick_at    [int];
+  int           free_at     [int];
+  bit           way_free_at [int];
+  bit           ind_alloc_at[int];
 
   task automatic fail(string message);
     errors++;
@@ -219,11 +224,12 @@ module bcache_owner_case
   // Cycle model
   // ==========================================================================
 
-  // Case 7 and 8 checks
+  // Case 7, 8 and 10 checks
   int stale_at;
   int picked_at;
   int turn_seen;
   bit wake_checked;
+  bit turn_lost;
 
   initial begin
     errors = 0;
@@ -234,6 +240,7 @@ module bcache_owner_case
     picked_at = -1;
     turn_seen = -1;
     wake_checked = 1'b0;
+    turn_lost = 1'b0;
     reserved = 1'b0;
     reserve_armed = 1'b0;
     reserve_ray = -1;
@@ -274,6 +281,14 @@ module bcache_owner_case
         free_at[20] = RAY_A;
         group(RAY_B, 20, OUT_NONE);
         way_free_at[40] = 1'b1;
+      end
+      OTHER_LINE: begin
+        group(RAY_A, 0, OUT_BLOCK);
+        group(RAY_B, 1, OUT_BLOCK);
+        group(RAY_A, 20, OUT_NONE);
+        ind_alloc_at[20] = 1'b1;
+        way_free_at[40]  = 1'b1;
+        group(RAY_A, 42, OUT_ALLOC);
       end
       default: begin
         for (int r = 0; r < FULL_RAYS; r++) ray_ready[FULL_Q0+r] = 1'b1;
@@ -356,6 +371,10 @@ module bcache_owner_case
       if (issue_at.exists(cycle)) begin
         issue = 1'b1;
         ray[IND] = RAY_W'(issue_at[cycle]);
+        if (ind_alloc_at.exists(cycle)) begin
+          alloc[IND]  = 1'b1;
+          alloc_index = MSHR_W'(MSHRS - 1);
+        end
         if (CASE == FULL_OWNER && reserved && reserve_ray == issue_at[cycle]) reserve_armed = 1'b1;
       end
 
@@ -482,6 +501,23 @@ module bcache_owner_case
             end
           end
         end
+        OTHER_LINE: begin
+          if (cycle == 10 && !(u_waiters.owner_valid_q && int'(u_waiters.owner_q) == RAY_A &&
+                               u_waiters.way_q[RAY_B])) begin
+            fail("setup: the first ray does not own the set with the second parked");
+          end
+          if (cycle > 10 && cycle <= 46 && !turn_lost &&
+              !(u_waiters.owner_valid_q && int'(u_waiters.owner_q) == RAY_A)) begin
+            turn_lost = 1'b1;
+            fail("the owner lost its turn before it allocated in the owned set");
+          end
+          if (cycle > 10 && wake_valid && wake_mask[RAY_B] && picked_at < 0) begin
+            picked_at = cycle;
+            if (!(u_waiters.owner_valid_q && int'(u_waiters.owner_q) == RAY_B)) begin
+              fail("the parked ray was woken without owning the set");
+            end
+          end
+        end
         default: begin
           // The owner of the held set keeps it until it allocates there
           if (owner_was_valid && (!u_waiters.owner_valid_q || int'(u_waiters.owner_q) != owner_was) &&
@@ -507,6 +543,12 @@ module bcache_owner_case
           fail("the turn of the ray picked at its issue did not end with its group");
         if (picked_at < 0 || picked_at > 30) begin
           fail($sformatf("the next ray was not picked by cycle 30 (%0d)", picked_at));
+        end
+        break;
+      end
+      if (CASE == OTHER_LINE && cycle == 80) begin
+        if (picked_at < 0 || picked_at > 60) begin
+          fail($sformatf("the parked ray was not picked by cycle 60 (%0d)", picked_at));
         end
         break;
       end

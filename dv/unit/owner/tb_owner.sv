@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_owner.sv : full-file way owner case on its own
+// tb_owner.sv : full-file and other-line way owner cases
 // ============================================================================
 
 module tb_owner;
@@ -9,6 +9,8 @@ module tb_owner;
 
   bit done;
   int errors;
+  bit other_done;
+  int other_errors;
 
   bcache_owner_case #(
       .CFG (CFG),
@@ -18,10 +20,18 @@ module tb_owner;
       .errors_o(errors)
   );
 
+  bcache_owner_case #(
+      .CFG (CFG),
+      .CASE(10)
+  ) u_other_line (
+      .done_o  (other_done),
+      .errors_o(other_errors)
+  );
+
   initial begin
-    wait (done);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    wait (done && other_done);
+    if (errors + other_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors + other_errors);
     $finish;
   end
 
