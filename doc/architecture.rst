@@ -469,10 +469,15 @@ joins the way mask and parks. One ray of the mask at a time owns a set. The
 first ray that joins an empty mask becomes owner, and no other ray allocates
 in the owner's set while its set is known. Every poison and every end of a
 pin gives a way back and wakes the owner, which takes the next way given
-back in its set. A turn ends when a pass group that the owner issued after
-it became owner returns without finding its set held, or when its slot is
-freed. The next owner is then picked round-robin over the ray slots of the
-mask and woken.
+back in its set. A turn ends at the last pass of a group that the owner
+issued after it became owner, if that group allocated in the owned set or
+waited on nothing (every lane hit, or the pass was a finish), or when the
+owner's slot is freed. A group that blocks, finds the MSHR file full,
+merges, allocates for another line or replays keeps the turn, because a lane
+of the owned set can still be pending. The next owner is then picked
+round-robin over the ray slots of the mask and woken. A pick is used only
+if no pick was made in the cycle before, so every pick is made from the
+pointer that the last pick left.
 
 Progress follows from three bounds. A filled MSHR frees within the time a woken ray
 needs to be issued again and reach the allocation stage, because every ray
@@ -480,9 +485,16 @@ with a record naming it was woken by the fill and parks again only after issuing
 another pass group. A woken merge waiter therefore finds its line at its next
 lookup, unless the line was invalidated, in which case it reads memory
 again. The owner of a set is woken whenever a way is given back, and every
-way is given back within a fill latency plus that pin time. A way waiter gets a way
-after at most one turn of every other ray slot, because no other slot owns
-a set twice before it owns once.
+way is given back within a fill latency plus that pin time. A ray that stays
+in the way mask owns a set after at most RAYS turns of other rays, because a pick made without it can pass it once and every
+later pick moves the pointer nearer to it. Its own turn then lasts until a
+group of it allocates in the set or waits on nothing. The owner needs a way
+and an MSHR. A way given back in its set stays free for it, because no
+other ray allocates there, and while it waits on a full file it is reserved
+the next MSHR that frees (section 7.4). The owner therefore allocates in
+the set within two of its pass groups after the first way given back there
+and the first MSHR freed after that, and each group that waits on another
+line adds at most one fill latency.
 
 7.4 Full MSHR file
 ------------------
@@ -496,6 +508,19 @@ group, a finish included, clears the ray's full-file bit, so a ray of an
 aborted job leaves the mask with its finish pass and is never granted a
 reservation afterwards. Freeing a slot clears its bits in every mask and
 drops its reservation.
+
+The way owner is served ahead of the mask. An owner whose pass meets a full
+file is flagged in the waiters, and while the flag is set the full-file
+waiters are taken as not empty, the registered pick is the owner and the
+round-robin pointer does not move. The flag is kept through the owner's own
+issues, so an owner in flight is still reserved the next freed or released
+MSHR, and is woken by it or has its wake-up held over its return. The flag
+clears when that reservation is granted, when the owner issues a finish
+pass or when the turn ends, so an aborted owner whose result is held by
+write back-pressure takes no MSHR. A reserved ray
+blocked by the owner's hold releases its reservation at the end of its
+group, and the owner takes it. Without this rule the owner's turn ended on
+the full file and the two rays could swap between the masks without bound.
 
 7.5 Banks
 ---------

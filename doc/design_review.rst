@@ -432,16 +432,14 @@ the findings.
        The two can swap between the masks again and again, so the bound on
        a way waiter's wait does not hold under MSHR pressure
      - Medium
-     - None in this release. The bound would hold if an owner whose pass
-       group finds the MSHR file full kept its turn and waited in the
-       full-file mask, because a reserved ray blocked by the hold then
-       passes its reservation on round-robin until the owner holds one.
-       A first build of that rule left a parked ray without a wake-up in
-       the cache testbench, and rows G1 and G2 show that the rule does not
-       bound the wait on its own, so the change is not made
-     - Known issue. ``dv/unit/owner`` drives the swap at the waiter ports
-       and fails on the present design, listed in
-       ``dv/known_failures.list``
+     - An owner whose pass group finds the MSHR file full keeps its turn
+       and is reserved the next freed or released MSHR ahead of the other
+       full-file waiters (G1), and a turn ends only at a group that
+       allocated in the owned set or waited on nothing (G2). A reserved
+       ray blocked by the hold releases its reservation to the owner. A
+       way waiter owns a set after at most RAYS turns of other rays
+     - ``dv/unit/owner`` (case 9), ``make formal`` (waiters), ``make
+       model``
    * - C5
      - A turn that ends one cycle after the picked waiter issued picks
        nobody, and a way given back in the next cycle wakes the whole way
@@ -517,8 +515,12 @@ review left.
        blocks freely, so the C2 class of hang is covered in simulation
        only
      - Low
-     - None in this release
-     - ``dv/unit/bcache`` (case 5)
+     - The proof connects the hold outputs, keeps each ray to one pass
+       group in flight and never allocates in the held set for another
+       ray. It proves that a set is never claimed while the hold names it
+       for another ray, and that the hold is let go in a cycle in which
+       the turn can end
+     - ``make formal`` (waiters), ``dv/unit/bcache`` (case 5)
    * - E3
      - The specification's row for a group missing on several lines of one
        cache said that a group meeting an earlier wait made the ray ready at
@@ -572,11 +574,13 @@ The following table gives the faults found.
        pick repeated this for 50 rounds, granting 100 MSHRs and none to the
        owner. The kept turn of C4 alone does not bound the wait
      - Medium
-     - None in this release. Keep the owner's full-file bit through its own
-       issues, give it the next freed or released MSHR ahead of the
-       round-robin, and stop waking it for ways given back while it waits
-       for an MSHR
-     - Known issue
+     - The owner's claim on the full file is a flag of the waiters, kept
+       through the owner's own issues until it is granted a reservation.
+       While it is set the registered pick is the owner and the pointer
+       does not move. Ways given back still wake the owner, which costs
+       it an early pass but not its place
+     - ``dv/unit/owner`` (case 9), ``make formal`` (waiters), ``make
+       model``
    * - G2
      - A turn ends when a group of the owner returns without finding its
        set held. An owner whose indirection line was evicted while it was
@@ -584,19 +588,24 @@ The following table gives the faults found.
        group returns and the turn ends without a way taken. Repeated
        evictions of the line can make the owner lose every turn
      - Medium
-     - None in this release. End a turn only when a group of the owner
-       takes a way or hits in its known set, finishes, or its slot is freed
-     - Known issue
+     - A turn ends at the last pass of a group of the owner that allocated
+       in the owned set or waited on nothing (a hit or a finish), or when
+       its slot is freed. A group that allocates for another line keeps
+       the turn
+     - ``make formal`` (waiters) for a full file. No directed case builds
+       the eviction
    * - G3
      - No model or proof reaches an owner that meets a full MSHR file. In
        the formal build, a set with every way held fills both MSHRs, and
        the message model has one set, so the changed rule of C4 could not
        be checked
      - Low
-     - None in this release. A message model run with two sets, one way,
-       two MSHRs and four ray slots would reach it
-     - Known issue. ``dv/unit/owner`` drives the swap of C4 at the waiter
-       ports
+     - The waiters proof drives full-file outcomes freely, so it reaches
+       an owner that meets a full file. The message model still has one
+       set, and a run with two sets, one way, two MSHRs and four ray slots
+       was not built
+     - ``make formal`` (waiters), ``dv/unit/owner`` (case 9). Known issue
+       for the message model
    * - G4
      - With two box floors in the blend, R = 4.0, Q = 1/16, margins of 0.5
        and a first position between two abutting boxes with both bounds

@@ -799,12 +799,17 @@ live MSHRs or filled lines not yet looked up    its set, and while it does, a mi
                                                 ray slots among the parked rays and woken, so
                                                 no other slot owns twice before a parked ray
                                                 owns once. A turn ends when a pass group that
-                                                the owner issues after it became owner finds
-                                                a way, needs none or finds the MSHR file
-                                                full, or when its slot is freed. A miss in the
+                                                the owner issues after it became owner
+                                                allocates in the owned set or waits on
+                                                nothing, or when its slot is freed. A group
+                                                that finds the MSHR file full or waits on
+                                                another line keeps the turn. A miss in the
                                                 cycle in which a turn ends is not held
 Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
-                                                reserved for one waiting ray, round-robin
+                                                reserved for one waiting ray, round-robin.
+                                                A way owner that waits there is reserved the
+                                                next freed or released MSHR ahead of the
+                                                others, even while its group is in flight
 Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR
 frees
 Reservation not used by its ray's next pass     It passes to another waiting ray, which is

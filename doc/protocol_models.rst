@@ -155,6 +155,13 @@ The message model leaves out the following:
   and no pick is pending. In the model a pick is pending whenever a ray
   waits for a way and nobody owns, so a way given back then wakes nobody,
   which is the harder case for the liveness checks.
+- The turn end of a pass group with several lanes (design review, G2). A
+  group carries one lookup, so a group that allocated in the owned set and
+  a group that waited on nothing are the only groups that end a turn, and
+  no group allocates for another line while the owner's lane is pending.
+- The wake-up of a flagged owner by a way given back while it waits on a
+  full file. The design still wakes it, and its early pass finds the file
+  full again and leaves the flag set.
 
 The pipeline model leaves out the following:
 
@@ -271,12 +278,12 @@ deadlock, unmet liveness property or unhit cover, on a missing rumur, and
 when it passes the 300 s limit. The run with the earlier turn rule instead
 fails unless the verifier stops on the bounded-wait assertion.
 
-The results below were measured with ``nice -n 5 make model`` on an 8-thread
-host with rumur 2025.02.02, while other jobs loaded the host to between
-three and four times its thread count, so the run times are long. They
-include the registered picks, the vacant owner and rule 27. The whole of
-``make model``, with generating and compiling the four verifiers, took
-548 s.
+The results below were measured with ``nice -n 10 make model`` on an
+8-thread host with rumur 2025.02.02, while other jobs loaded the host to
+more than twice its thread count, so the run times are long. They include
+the registered picks, the vacant owner and rule 27 with the owner's
+reservation ahead of the round-robin. The whole of ``make model``, with
+generating and compiling the four verifiers, took about 300 s.
 
 .. list-table::
    :header-rows: 1
@@ -290,22 +297,22 @@ include the registered picks, the vacant owner and rule 27. The whole of
    * - chf_cache_protocol
      - 559,078
      - 3,512,235
-     - 117 s
+     - 80 s
      - No error
    * - chf_cache_protocol, one way
-     - 545,884
-     - 2,888,968
-     - 116 s
+     - 491,174
+     - 2,588,450
+     - 57 s
      - No error
    * - chf_cache_protocol, earlier turn rule
-     - 349,673
-     - 1,708,623
-     - 42 s
+     - 347,407
+     - 1,697,520
+     - 17 s
      - Bounded wait fails (section 6.6)
    * - chf_cache_pipeline
      - 130,464
      - 444,387
-     - 158 s
+     - 96 s
      - No error
 
 The run with the earlier turn rule stops at its counterexample, so its
@@ -535,14 +542,15 @@ the counterexample of section 6 that forced it.
      - Decided
    * - 27
      - An owner whose pass group finds the MSHR file full keeps its turn and
-       joins the full-file mask, and its set stays held. A reserved ray that
-       the hold blocks releases its reservation, which rule 9 passes on
-       round-robin until the owner holds one, and the owner then takes the
-       next way given back. Under the earlier rule that group ended the
-       turn, and two rays can swap between the masks (section 6.6). The
-       design still ends the turn on a full file, because this rule alone
-       does not bound the wait (design review, rows G1 and G2)
-     - C4, modelled, not in the design
+       joins the full-file mask, and its set stays held. The owner is also
+       flagged, and while the flag is set the next open MSHR is reserved for
+       the owner ahead of the round-robin of rule 9, whether or not the
+       owner is still in the mask, and no other ray allocates a free MSHR.
+       The flag clears when the owner is reserved or its turn ends. A
+       reserved ray that the hold blocks releases its reservation, which
+       then goes to the owner. Under the earlier rule that group ended the
+       turn, and two rays can swap between the masks (section 6.6)
+     - C4, G1
 
 6 Counterexamples
 =================
@@ -645,9 +653,9 @@ checks that the joining ray is reserved the freed MSHR.
 -----------------------------------------
 
 Message model with one way and the earlier turn rule, assertion "way waiter
-passed over by a second turn of a ray", 36 steps. The fault is in the
-present RTL, whose turn end in chf_bcache_waiters does not look at a join of
-the full-file mask, and rule 27 removes it from the model. W is the only way of the set.
+passed over by a second turn of a ray", 36 steps. The earlier RTL ended the
+turn in chf_bcache_waiters without looking at a join of the full-file mask,
+and rule 27 removes the fault. W is the only way of the set.
 
 1. B misses s1 and allocates M1 on W. A misses s0, finds W held and becomes
    the set's owner.
@@ -667,8 +675,8 @@ the full-file mask, and rule 27 removes it from the model. W is the only way of 
    again. This is B's second turn while A waits for a way since step 4.
 
 Steps 5 to 7 repeat for as long as W stays held. With rule 27, B keeps its
-turn at step 5, M1 is reserved for it once A releases it, and B takes W when
-it is given back. In the design a filled MSHR without pins frees at once, so
+turn at step 5, M1 is reserved for it ahead of any other full-file waiter
+once A releases it, and B takes W when it is given back. In the design a filled MSHR without pins frees at once, so
 the test holds the ways with fills held in memory instead of M0. It holds
 every way of brick set 0 in this way and every other MSHR with held fills of other sets, one of them
 poisoned by an invalidate. Two rays then miss on set 0 and reach the two

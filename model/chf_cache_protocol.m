@@ -8,7 +8,8 @@ const
   MSHR_COUNT : 2;
   WAY_COUNT  : 2;
 
-  -- An owner whose pass group finds the MSHR file full keeps its turn. The
+  -- An owner whose pass group finds the MSHR file full keeps its turn and is
+  -- granted the next free MSHR ahead of the other full-file waiters. The
   -- Makefile also runs the model with the earlier rule, in which that group
   -- ends the turn, and expects the bounded-wait check to fail.
   OWNER_KEEPS_TURN : true;
@@ -77,6 +78,7 @@ type
     ray     : ray_t;
     armed   : boolean;
     blocked : boolean;
+    full    : boolean;
   end;
 
 var
@@ -117,6 +119,12 @@ begin
   return exists r : ray_t do mshr[m].waiters[r] end;
 end;
 
+-- The owner's claim on the next free MSHR outlasts its own issues
+function any_full_waiter() : boolean;
+begin
+  return owner.full | exists q : ray_t do ray[q].full end;
+end;
+
 -- A ray that holds a reservation allocates only the MSHR reserved for it,
 -- whether or not its pass group carries it
 function may_allocate(r : ray_t; m : mshr_t) : boolean;
@@ -124,15 +132,10 @@ begin
   if ray[r].resv != RESV_NONE then
     return mshr[m].reserved & mshr[m].owner = r;
   else
-    return mshr[m].state = MSHR_FREE & !mshr[m].reserved &
-           !exists q : ray_t do ray[q].full end;
+    return mshr[m].state = MSHR_FREE & !mshr[m].reserved & !any_full_waiter();
   end;
 end;
 
-function any_full_waiter() : boolean;
-begin
-  return exists q : ray_t do ray[q].full end;
-end;
 
 function any_way_waiter() : boolean;
 begin
@@ -270,6 +273,7 @@ begin
   undefine owner.ray;
   owner.armed   := false;
   owner.blocked := false;
+  owner.full    := false;
 end;
 
 procedure stop_seeking(r : ray_t);
@@ -359,6 +363,7 @@ begin
   undefine owner.ray;
   owner.armed   := false;
   owner.blocked := false;
+  owner.full    := false;
   undefine full_last;
   undefine way_last;
   abort_armed := true;
@@ -389,6 +394,9 @@ ruleset r : ray_t do
     ray[r].pass  := PASS_ABORT;
     ray[r].full  := false;
     ray[r].way   := false;
+    if owner.valid & owner.ray = r then
+      owner.full := false;
+    end;
     arm_owner(r);
     unpin(r);
     stop_seeking(r);
@@ -561,6 +569,7 @@ ruleset r : ray_t do
     unpin(r);
     if OWNER_KEEPS_TURN & owner.valid & owner.ray = r then
       owner.blocked := true;
+      owner.full    := true;
     end;
     ray[r].full := true;
     ray[r].pass := PASS_MISS;
@@ -588,6 +597,7 @@ ruleset r : ray_t do
       owner.ray     := r;
       owner.armed   := false;
       owner.blocked := false;
+      owner.full    := false;
     end;
     ray[r].seeking := true;
     ray[r].way     := true;
@@ -630,7 +640,7 @@ end;
 -- without a reservation allocates while the full-file mask is not empty.
 ruleset m : mshr_t; q : ray_t do
   rule "reserve for a full-file waiter"
-    mshr[m].state = MSHR_FREE & !mshr[m].reserved & ray[q].full &
+    mshr[m].state = MSHR_FREE & !mshr[m].reserved & ray[q].full & !owner.full &
     round_robin(q, full_last, true)
   ==>
   begin
@@ -647,6 +657,23 @@ ruleset m : mshr_t; q : ray_t do
   end;
 end;
 
+-- A way owner that found the file full takes the next open MSHR, whether or
+-- not it is in the full-file mask at that time, and the pointer stays put
+ruleset m : mshr_t do
+  rule "reserve for the way owner"
+    mshr[m].state = MSHR_FREE & !mshr[m].reserved & owner.full
+  ==>
+  begin
+    assert ray[owner.ray].resv = RESV_NONE "way owner reserved twice";
+    mshr[m].reserved     := true;
+    mshr[m].owner        := owner.ray;
+    ray[owner.ray].full  := false;
+    ray[owner.ray].resv  := RESV_GRANTED;
+    owner.full           := false;
+    wake(owner.ray);
+  end;
+end;
+
 ruleset p : ray_t do
   rule "pick way owner"
     !owner.valid & ray[p].way & round_robin(p, way_last, false)
@@ -658,6 +685,7 @@ ruleset p : ray_t do
     owner.ray     := p;
     owner.armed   := false;
     owner.blocked := false;
+    owner.full    := false;
     if EXACT_ROUND_ROBIN | any_way_waiter_but(p) then
       way_last := p;
     else
