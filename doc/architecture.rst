@@ -472,9 +472,13 @@ pin gives a way back and wakes the owner, which takes the next way given
 back in its set. A turn ends at the last pass of a group that the owner
 issued after it became owner, if that group allocated in the owned set or
 waited on nothing (every lane hit, or the pass was a finish), or when the
-owner's slot is freed. A group that blocks, finds the MSHR file full,
-merges, allocates for another line or replays keeps the turn, because a lane
-of the owned set can still be pending. The next owner is then picked
+owner's slot is freed. A group that blocks or finds the MSHR file full in
+either cache keeps the turn, and so does a group that waits in the
+indirection cache, because its brick lanes behind a missing entry were not
+looked up. A brick miss on another line does not keep the turn, so an owner
+whose lane of the owned set hit or merged gives it up. An owner whose lane
+of the owned set is still pending behind such a miss loses its turn as
+well and joins the way mask again, which the bound below does not cover. The next owner is then picked
 round-robin over the ray slots of the mask and woken. A pick is used only
 if no pick was made in the cycle before, so every pick is made from the
 pointer that the last pick left.
@@ -488,13 +492,14 @@ again. The owner of a set is woken whenever a way is given back, and every
 way is given back within a fill latency plus that pin time. A ray that stays
 in the way mask owns a set after at most RAYS turns of other rays, because a pick made without it can pass it once and every
 later pick moves the pointer nearer to it. Its own turn then lasts until a
-group of it allocates in the set or waits on nothing. The owner needs a way
+group of it allocates in the set or neither blocks nor meets a full file
+nor waits in the indirection cache. The owner needs a way
 and an MSHR. A way given back in its set stays free for it, because no
 other ray allocates there, and while it waits on a full file it is reserved
 the next MSHR that frees (section 7.4). The owner therefore allocates in
 the set within two of its pass groups after the first way given back there
-and the first MSHR freed after that, and each group that waits on another
-line adds at most one fill latency.
+and the first MSHR freed after that, and each group that waits in the
+indirection cache adds at most one fill latency.
 
 7.4 Full MSHR file
 ------------------

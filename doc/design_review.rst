@@ -434,10 +434,10 @@ the findings.
      - Medium
      - An owner whose pass group finds the MSHR file full keeps its turn
        and is reserved the next freed or released MSHR ahead of the other
-       full-file waiters (G1), and a turn ends only at a group that
-       allocated in the owned set or waited on nothing (G2). A reserved
-       ray blocked by the hold releases its reservation to the owner. A
-       way waiter owns a set after at most RAYS turns of other rays
+       full-file waiters (G1), and a group that waits on an indirection
+       line keeps the turn (G2). A reserved ray blocked by the hold
+       releases its reservation to the owner. A way waiter owns a set
+       after at most RAYS turns of other rays
      - ``dv/unit/owner`` (case 9), ``make formal`` (waiters), ``make
        model``
    * - C5
@@ -588,12 +588,18 @@ The following table gives the faults found.
        group returns and the turn ends without a way taken. Repeated
        evictions of the line can make the owner lose every turn
      - Medium
-     - A turn ends at the last pass of a group of the owner that allocated
-       in the owned set or waited on nothing (a hit or a finish), or when
-       its slot is freed. A group that allocates for another line keeps
-       the turn
-     - ``make formal`` (waiters) for a full file. No directed case builds
-       the eviction
+     - A group of the owner that waits in the indirection cache keeps the
+       turn, as does one that blocks or finds the file full, because its
+       brick lanes behind the missing entry were not looked up. A group
+       that allocated in the owned set ends it. A brick miss on another
+       line still ends the turn, because the waiters cannot see a hit in
+       the owned set, and a turn kept through such misses outlasted the
+       watchdog of the other way waiters in the cache testbench (layout
+       build). An owner whose lane of the owned set is pending behind a
+       brick miss of the same group can therefore still lose its turn
+     - ``dv/unit/owner`` (case 10, an allocation for the indirection line
+       at the waiter ports), ``make formal`` (waiters) for a full file.
+       Known issue for a brick miss on another line
    * - G3
      - No model or proof reaches an owner that meets a full MSHR file. In
        the formal build, a set with every way held fills both MSHRs, and

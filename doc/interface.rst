@@ -800,11 +800,11 @@ live MSHRs or filled lines not yet looked up    its set, and while it does, a mi
                                                 no other slot owns twice before a parked ray
                                                 owns once. A turn ends when a pass group that
                                                 the owner issues after it became owner
-                                                allocates in the owned set or waits on
-                                                nothing, or when its slot is freed. A group
-                                                that finds the MSHR file full or waits on
-                                                another line keeps the turn. A miss in the
-                                                cycle in which a turn ends is not held
+                                                allocates in the owned set, or neither finds
+                                                a set held nor the MSHR file full nor waits
+                                                on an indirection line, or when its slot is
+                                                freed. A miss in the cycle in which a turn
+                                                ends is not held
 Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
                                                 reserved for one waiting ray, round-robin.
                                                 A way owner that waits there is reserved the

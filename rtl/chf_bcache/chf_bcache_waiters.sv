@@ -380,9 +380,9 @@ module chf_bcache_waiters
   // find one. No other ray allocates in that set, so the owner takes the
   // next way given back there. A turn ends at the last pass of a group that
   // the owner issued after it became owner, if that group allocated in the
-  // owner's known set or waited on nothing, or when the owner's slot is
-  // freed. A group that meets a full file or waits on another line keeps the
-  // turn, because the lane of the owned set is still to be served. The next
+  // owner's known set or did not wait, or when the owner's slot is freed.
+  // A group that meets a full file keeps the turn, because the lane of the
+  // owned set is still to be served. The next
   // owner is picked round-robin from the way mask and woken, and only with
   // the mask empty does a ray that fails to find a way become owner at once.
   logic             owner_valid_q;
@@ -449,10 +449,16 @@ module chf_bcache_waiters
   assign way_pick_valid = way_pick_any_q && way_pick_fresh_q && way_q[way_pick_q] &&
       !freed[way_pick_q];
 
-  // Every outcome of a pass but a hit makes it wait, a replay included
+  // A block or a full file keeps the turn in either cache. Any indirection
+  // wait keeps it too, because the group's brick lanes behind that entry were
+  // not looked up. A brick miss elsewhere does not, so an owner whose lane of
+  // the owned set was served by a hit or a merge still gives up its turn.
   for (genvar c = 0; c < CACHES; c++) begin : g_owner_pass
-    assign pass_wait[c] = block_i[c] || join_i[c] || merge_i[c] || direct_i[c] || alloc_i[c] ||
-        (c == BRICK && brick_replay_i);
+    if (c == IND) begin : g_ind
+      assign pass_wait[c] = block_i[c] || join_i[c] || merge_i[c] || direct_i[c] || alloc_i[c];
+    end else begin : g_brick
+      assign pass_wait[c] = block_i[c] || join_i[c];
+    end
     assign owner_block[c] = owner_valid_q && block_i[c] && ray_i[c] == owner_q;
     assign owner_join[c] = owner_valid_q && join_i[c] && ray_i[c] == owner_q;
     assign owner_take[c] = owner_valid_q && alloc_i[c] && ray_i[c] == owner_q && owner_known_q &&
