@@ -156,9 +156,8 @@ The message model leaves out the following:
   waits for a way and nobody owns, so a way given back then wakes nobody,
   which is the harder case for the liveness checks.
 - The turn end of a pass group with several lanes (design review, G2). A
-  group carries one lookup, so a group that allocated in the owned set and
-  a group that waited on nothing are the only groups that end a turn, and
-  no group allocates for another line while the owner's lane is pending.
+  group carries one lookup, so it never waits on an indirection line or
+  misses on another brick line while the owner's lane is pending.
 - The wake-up of a flagged owner by a way given back while it waits on a
   full file. The design still wakes it, and its early pass finds the file
   full again and leaves the flag set.
