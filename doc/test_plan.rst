@@ -105,7 +105,9 @@ Retirement                     EPOCH_RETIRED = s retires s and every older epoch
                                after the read that reported it
 Interrupt                      In ``stress``, a move of RING_HEAD or EPOCH_RETIRED since the last
                                clear finds its IRQ_STATUS bit set, and irq_o is high while an enabled
-                               bit is set
+                               bit is set. In the ``commit_many_jobs`` tests, every rise of irq_o
+                               for JOB_DONE finds RING_HEAD moved since the read before the last
+                               clear
 ERROR_STATUS                   Every bit caused by an observed event is set, no bit outside the
                                test's allowed faults is set, and IRQ_STATUS.ERROR follows it
 AXI4 master                    Stable payload while not ready, INCR, size 5, aligned, at most 16
@@ -174,6 +176,8 @@ Plusarg                   Effect
 ``+trace``                Prints every model step
 ``+bp``                   Random test with write holds on top of random back-pressure
 ``+rays=<n>``             Ray count of ``perf`` and ``commit_perf``
+``+small_jobs=<n>``       Small jobs of the ``commit_many_jobs`` tests, 16 by default
+``+older_jobs=<n>``       Older jobs ahead of the new epoch's job there, 3 by default
 ``+job_rays=<n>``         First n rays of each job of the overlap tests
 ``+short``                Short windows for the performance tests in the regression
 ``+scene=<path>``         Scene case for test ``scene``
@@ -238,35 +242,57 @@ scene             Loads a scene case, checks it against the model and its expect
 
 The following table lists the tests of commits, retirement and abort.
 
-==================== =======================================================================
-Test                 Stimulus and checks
-==================== =======================================================================
-commit_in_flight     Commit of moved instances and new parameters while 96 eight-candidate
-                     rays run, a job under each epoch and a late job naming the old one
-staging_busy         Staging writes and a second COMMIT straight after a COMMIT are refused
-                     while STAGING_BUSY is set, values and EPOCH_CURRENT unchanged, then jobs
-                     under each epoch
-epoch_wait           Jobs for epochs 5, 6 (not yet committed) and 5. Nothing runs past the
-                     waiting job, epoch 5 retires only after the third job's results, and
-                     EPOCH_RETIRED rises in order
-retired_epoch        Jobs naming epoch 0 after reset, a retired epoch and one 128 ahead fail
-                     with EPOCH_RETIRED
-abort_running        Abort of a 300-ray job, more rays than slots, while AW and W are held
-                     low, then slow writes with B delayed up to 1,000 cycles
-abort_unfetched      Abort before fetch, a later ABORT replacing an earlier one, ABORT of a
-                     completed job
-abort_commit_pending Four live slots held by jobs whose results cannot be written, a COMMIT
-                     during the abort of the oldest job is held pending, then taken
-abort_close          Jobs of six rays whose ray and list reads are released together, with
-                     the ABORT write moved one cycle per trial over 48 trials across the
-                     admissions. Trials must fall on both sides of the closing of admission,
-                     told apart by the number of rays with a result
-invalidate           A brick set and its indirection entries rewritten after the epoch that
-                     reached them retired, named in the next epoch's invalidate list and line
-                     range, no read of them while no live epoch reaches them
-invalidate_inflight  The same with the first fills slowed to 4,000 cycles, so that the
-                     invalidation meets fills in flight carrying the old data
-==================== =======================================================================
+====================== =======================================================================
+Test                   Stimulus and checks
+====================== =======================================================================
+commit_in_flight       Commit of moved instances and new parameters while 96 eight-candidate
+                       rays run, a job under each epoch and a late job naming the old one
+staging_busy           Staging writes and a second COMMIT straight after a COMMIT are refused
+                       while STAGING_BUSY is set, values and EPOCH_CURRENT unchanged, then jobs
+                       under each epoch
+epoch_wait             Jobs for epochs 5, 6 (not yet committed) and 5. Nothing runs past the
+                       waiting job, epoch 5 retires only after the third job's results, and
+                       EPOCH_RETIRED rises in order
+retired_epoch          Jobs naming epoch 0 after reset, a retired epoch and one 128 ahead fail
+                       with EPOCH_RETIRED
+abort_running          Abort of a 300-ray job, more rays than slots, while AW and W are held
+                       low, then slow writes with B delayed up to 1,000 cycles
+abort_unfetched        Abort before fetch, a later ABORT replacing an earlier one, ABORT of a
+                       completed job
+abort_commit_pending   Four live slots held by jobs whose results cannot be written, a COMMIT
+                       during the abort of the oldest job is held pending, then taken
+abort_close            Jobs of six rays whose ray and list reads are released together, with
+                       the ABORT write moved one cycle per trial over 48 trials across the
+                       admissions. Trials must fall on both sides of the closing of admission,
+                       told apart by the number of rays with a result
+invalidate             A brick set and its indirection entries rewritten after the epoch that
+                       reached them retired, named in the next epoch's invalidate list and line
+                       range, no read of them while no live epoch reaches them
+invalidate_inflight    The same with the first fills slowed to 4,000 cycles, so that the
+                       invalidation meets fills in flight carrying the old data
+commit_many_jobs       Sixteen small jobs of 14 to 16 long lattice rays, three older jobs of
+                       64 rays and a job of 32 rays for the next epoch, on a ring of 64
+                       entries. The COMMIT follows once the probe has seen 16 admissions
+                       past both the slot count and the small jobs' rays. At least 12
+                       small jobs must still have rays in flight, and
+                       the new job's first ray must be admitted within 16 cycles of the
+                       COMMIT response. Every result against the model, completions and
+                       JOB_DONE in ring order
+commit_many_jobs_abort The same with an ABORT of the small job with the most rays running,
+                       written just before or just after the COMMIT by the seed. The job
+                       must end ABORTED with some of its rays ABORTED, and its completion
+                       must still wait for every older job
+====================== =======================================================================
+
+In the two ``commit_many_jobs`` tests the stimulus is checked at the COMMIT.
+ADMITS must exceed the rays of the small jobs, and ADMITS minus RAYS must be
+at least the ray count of CONFIG less one slot per epoch slot, so that every
+slot open to the old epoch is busy whichever side of the general slots the
+reserved slots sit on. The new job's descriptor, first ray record and list
+must have been read before the COMMIT, which makes the 16-cycle bound a rule
+of section 5.1 of the interface specification. The latency is measured as in
+``overlap_commit`` (section 5.1). The order of the status writes of
+different jobs is free and is printed as a METRIC line.
 
 3.3 Faults, back-pressure and misses
 ------------------------------------
@@ -517,6 +543,17 @@ it is measured. In the stripped build the counters are absent, so ``perf`` and
 ``commit_perf`` check correctness only, and the overlap tests check their
 targets from the probe.
 
+Before ``perf`` and ``overlap_perf`` report a step rate, they check the mean
+slot occupancy of the steady window against the ray count of CONFIG less one
+(255 of 256, or 63 of 64 in the layout build). The occupancy is taken at the
+ports. Every 200 cycles in the window, RAYS, ADMITS and RAYS are read one
+after another, and ADMITS less the mean of the two RAYS values is one
+sample. A window of fewer than 8 samples is outside the target's conditions
+and gets a METRIC line only. The stripped build has no counters, so the
+occupancy is not measured there. The probe's count is not used for this
+check, because the interface specification does not define the wires that it
+watches.
+
 The scene has 16 instances of three small assets (24 bricks) on a lattice,
 and a 256-ray job warms the cache before the counters are cleared. Every
 ray crosses the lattice with a list of eight candidates and takes about 28
@@ -540,6 +577,8 @@ hit_rate                    >= 0.99     1 - MISSES over LOOKUPS
 served_rate                 reported    HITS over LOOKUPS
 steps_per_ray               reported    STEPS over RAYS
 rays_in_flight              reported    ADMITS minus RAYS, mean of both ends of the window
+slots_occupied_mean         >= rays - 1 ADMITS minus RAYS, mean of the samples every 200 cycles
+                                        over the window, against the ray count of CONFIG
 commit_wait                 <= 16       COMMIT_WAIT with free slots and the next job waiting
 commit_wait_loaded          reported    COMMIT_WAIT with every slot busy at the commit
 commit_throughput_ratio     >= 0.9      Step rate over the 4,000 cycles around the commit against
@@ -571,7 +610,8 @@ were fitted to the baked cells, which made them smaller.
 
 ``overlap_perf`` posts the four jobs of 1,024 rays at once. Its window opens
 after 1,024 admissions and closes 300 admissions before the end, both taken
-from the probe, so no register traffic runs inside it. The rate is computed
+from the probe. The only register traffic inside it is the occupancy sampling
+of section 5. The rate is computed
 twice: from CYCLES and STEPS read at both ends, and from the probe's count of
 write-backs with ``step_done`` over its own cycle count, each probe total
 taken when the matching counter read returns. The two must agree within
@@ -601,7 +641,8 @@ each target and shortens the run. The following table gives the short forms.
 =============== ======================== ========================================= ==========================
 Test            Plusargs                 Window                                    Targets
 =============== ======================== ========================================= ==========================
-overlap_perf    ``+short +job_rays=256`` From 300 to 924 of the 1,024 admissions   probe_steps_per_cycle,
+overlap_perf    ``+short +job_rays=256`` From 300 to 924 of the 1,024 admissions   slots_occupied_mean,
+                                                                                   probe_steps_per_cycle,
                                                                                    steps_per_cycle, hit_rate
 overlap_commit  ``+job_rays=512``        COMMIT after 768 of the 1,536 old rays,   commit_latency,
                                          the same 4,000-cycle windows              commit_throughput_ratio
@@ -618,16 +659,18 @@ HITS over LOOKUPS beside it as the served rate.
 CONFIG reads 0x07204840 (64 ray slots, four sampler lanes, two cache ways,
 16 MSHRs, four epoch slots). The harness takes the build from CONFIG, and no
 entry of the list depends on the slot count, so the list needs no entry of
-its own. Four slots are reserved, so at most 60 rays are in flight.
+its own. The occupancy check of section 5 requires at least 63 rays in flight
+on average there.
 
 The lattice scene of ``perf`` and ``commit_perf`` has 24 bricks and fits the
-16 KB cache, so these tests measure the step rate of 60 rays in flight at the
+16 KB cache, so these tests measure the step rate of 64 rays in flight at the
 200-cycle memory latency with every lookup a hit. The 81 bricks of
 ``perf.scene`` and ``overlap.scene`` do not fit, so the runs on those cases
 miss on a fifth to a quarter of their lookups and fall outside the condition of
 the step-rate target. That target is stated for 256 rays in flight, so the
-layout build prints its step rate and hit rate as METRIC lines. Its commit
-latency and throughput ratio are checked against their targets.
+layout build prints its step rate and hit rate as METRIC lines. Its slot
+occupancy, commit latency and throughput ratio are checked against their
+targets.
 
 6 Scene cases
 =============

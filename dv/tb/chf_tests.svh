@@ -56,6 +56,7 @@ endclass
 `include "chf_tests_epoch.svh"
 `include "chf_tests_fault.svh"
 `include "chf_tests_perf.svh"
+`include "chf_tests_jobs.svh"
 `include "chf_tests_protocol.svh"
 `include "chf_tests_review.svh"
 `include "chf_tests_stress.svh"
@@ -72,6 +73,7 @@ function automatic chf_test create_test(string name);
   if (test == null) test = create_epoch_test(name);
   if (test == null) test = create_fault_test(name);
   if (test == null) test = create_perf_test(name);
+  if (test == null) test = create_many_jobs_test(name);
   if (test == null) test = create_protocol_test(name);
   if (test == null) test = create_review_test(name);
   if (test == null) test = create_stress_test(name);

@@ -212,6 +212,84 @@ function automatic string window_outside(longint half);
   return $sformatf("%0d cycles around the commit, not %0d", 2 * half, TARGET_COMMIT_WINDOW);
 endfunction
 
+// ============================================================================
+// Slot occupancy from the statistics counters
+// ============================================================================
+
+localparam int OCCUPANCY_PERIOD = 200;
+localparam int OCCUPANCY_SAMPLES = 8;
+
+// Each sample reads RAYS on both sides of ADMITS and takes the mean, so that
+// rays finishing between the reads do not bias the count either way
+class chf_occupancy;
+  chf_env env;
+  bit     running;
+  int     samples;
+  real    total;
+  real    lowest;
+
+  function new(chf_env env);
+    this.env = env;
+    running  = 0;
+    samples  = 0;
+    total    = 0.0;
+    lowest   = 0.0;
+  endfunction
+
+  task read_in_flight(output real in_flight);
+    bit [31:0] rays_before;
+    bit [31:0] admits;
+    bit [31:0] rays_after;
+    env.reg_read_value(REG_STAT + 32'(4 * chf_pkg::STAT_RAYS), rays_before);
+    env.reg_read_value(REG_STAT + 32'(4 * chf_pkg::STAT_ADMITS), admits);
+    env.reg_read_value(REG_STAT + 32'(4 * chf_pkg::STAT_RAYS), rays_after);
+    in_flight = (real'(int'(admits - rays_before)) + real'(int'(admits - rays_after))) / 2.0;
+  endtask
+
+  task start();
+    running = 1;
+    samples = 0;
+    total   = 0.0;
+    lowest  = 1.0e9;
+    if (!env.stats) return;
+    fork
+      while (running) begin
+        real in_flight;
+        read_in_flight(in_flight);
+        if (running) begin
+          samples++;
+          total += in_flight;
+          if (in_flight < lowest) lowest = in_flight;
+        end
+        env.wait_cycles(OCCUPANCY_PERIOD);
+      end
+    join_none
+  endtask
+
+  function void stop();
+    running = 0;
+  endfunction
+
+  function real mean();
+    return (samples > 0) ? total / real'(samples) : 0.0;
+  endfunction
+
+  // At least every slot but one busy, against the build's ray count in CONFIG
+  function void check(bit [31:0] config_word);
+    int slots;
+    slots = int'(config_word[8:0]);
+    if (!env.stats) begin
+      tb_info("statistics counters are absent in this build; slot occupancy is not measured");
+      return;
+    end
+    tb_metric("slots_occupied_samples", real'(samples));
+    tb_metric("slots_occupied_min", (samples > 0) ? lowest : 0.0);
+    tb_target_under((samples >= OCCUPANCY_SAMPLES) ? "" : $sformatf(
+                    "%0d samples in the window, fewer than %0d", samples, OCCUPANCY_SAMPLES),
+                    "slots_occupied_mean", mean(), real'(slots - 1), 1);
+  endfunction
+endclass
+
 class chf_perf_test extends chf_test;
   int rays;
   int job_size;
@@ -305,12 +383,13 @@ class chf_perf_test extends chf_test;
   // ==========================================================================
 
   task step_rate();
-    chf_job        jobs    [ $];
-    bit     [31:0] first   [14];
-    bit     [31:0] last    [14];
-    real           steps;
-    real           cycles;
-    real           lookups;
+    chf_job              jobs      [ $];
+    bit           [31:0] first     [14];
+    bit           [31:0] last      [14];
+    chf_occupancy        occupancy;
+    real                 steps;
+    real                 cycles;
+    real                 lookups;
     perf_scene();
     warm_up();
     env.reg_write_ok(REG_STAT_CLEAR, 32'h1);
@@ -318,13 +397,17 @@ class chf_perf_test extends chf_test;
       jobs.push_back(perf_job((rays - done < job_size) ? rays - done : job_size));
     foreach (jobs[j]) env.post(jobs[j]);
     env.advance_tail();
+    occupancy = new(env);
     if (env.stats) begin
       wait_admits(300);
       env.read_stats(first);
+      occupancy.start();
       wait_admits(longint'(rays) - (short_run ? 100 : 300));
+      occupancy.stop();
       env.read_stats(last);
     end
     env.wait_done();
+    occupancy.check(env.config_word);
     if (!env.stats) begin
       tb_info("statistics counters are absent in this build; perf checks correctness only");
       return;
@@ -558,20 +641,21 @@ class chf_overlap_test extends chf_scene_test;
   // The window opens once a quarter of the rays have been admitted, which
   // leaves the cold misses behind, and closes before the last rays drain
   task step_rate();
-    bit     [31:0] first         [14];
-    bit     [31:0] last          [14];
-    longint        open_at;
-    longint        close_at;
-    longint        counter_cycles[ 2];
-    longint        counter_steps [ 2];
-    longint        probe_cycles  [ 2];
-    longint        probe_steps   [ 2];
-    longint        unused;
-    real           counter_rate;
-    real           probe_rate;
-    real           steps;
-    real           lookups;
-    int            total;
+    bit           [31:0] first         [14];
+    bit           [31:0] last          [14];
+    longint              open_at;
+    longint              close_at;
+    longint              counter_cycles[ 2];
+    longint              counter_steps [ 2];
+    longint              probe_cycles  [ 2];
+    longint              probe_steps   [ 2];
+    longint              unused;
+    chf_occupancy        occupancy;
+    real                 counter_rate;
+    real                 probe_rate;
+    real                 steps;
+    real                 lookups;
+    int                  total;
 
     foreach (run_jobs[j]) env.post(run_jobs[j]);
     posted = file_jobs.size();
@@ -586,18 +670,22 @@ class chf_overlap_test extends chf_scene_test;
       return;
     end
 
+    occupancy = new(env);
     wait_probe_admits(open_at);
     snapshot(chf_pkg::STAT_CYCLES, counter_cycles[0], probe_cycles[0], unused);
     snapshot(chf_pkg::STAT_STEPS, counter_steps[0], unused, probe_steps[0]);
     chf_probe_log::open_window();
     if (env.stats) env.read_stats(first);
+    occupancy.start();
     wait_probe_admits(close_at);
+    occupancy.stop();
     chf_probe_log::close_window();
     if (env.stats) env.read_stats(last);
     snapshot(chf_pkg::STAT_CYCLES, counter_cycles[1], probe_cycles[1], unused);
     snapshot(chf_pkg::STAT_STEPS, counter_steps[1], unused, probe_steps[1]);
     env.wait_done();
 
+    occupancy.check(env.config_word);
     probe_rate = real'(probe_steps[1] - probe_steps[0]) / real'(probe_cycles[1] - probe_cycles[0]);
     tb_metric("probe_steps_per_cycle", probe_rate);
     window_report(real'(chf_probe_log::window_steps));
