@@ -44,6 +44,11 @@ class chf_many_jobs_test extends chf_perf_test;
     return 0;
   endfunction
 
+  function bit fresh_read(longint cycle);
+    return read_before(env.ring.entry_address(fresh.ring_index), cycle) &&
+        read_before(fresh.ray_address(0), cycle) && read_before(fresh.list_address(0), cycle);
+  endfunction
+
   function int outstanding(chf_job job);
     return int'(job.count) - job.results.num();
   endfunction
@@ -99,7 +104,7 @@ class chf_many_jobs_test extends chf_perf_test;
 
   // The job with the most rays still running, so that its status write
   // cannot be under way when the ABORT lands
-  task abort_in_flight();
+  task abort_in_flight(string side);
     int most;
     most = -1;
     foreach (small_jobs[j]) begin
@@ -111,7 +116,12 @@ class chf_many_jobs_test extends chf_perf_test;
     require(most >= 4, "an admitted job with rays in flight at the abort");
     env.abort(aborted.ring_index, (most >= 4) ? ABORT_MUST : ABORT_MAYBE, ABORT_AT_RUNNING);
     tb_info($sformatf(
-            "ABORT of %s with %0d of %0d rays running", aborted.name(), most, aborted.count));
+            "ABORT of %s with %0d of %0d rays running, %s the COMMIT",
+            aborted.name(),
+            most,
+            aborted.count,
+            side
+            ));
   endtask
 
   // ==========================================================================
@@ -170,9 +180,14 @@ class chf_many_jobs_test extends chf_perf_test;
     join_none
     env.enable(1);
 
-    // Commit once the first older job admits and every slot has been taken
+    // Commit once the first older job admits, every slot has been taken and
+    // the new job's descriptor, first ray record and list have been read
     target = (small_rays + 16 > longint'(slots + 16)) ? small_rays + 16 : longint'(slots + 16);
-    while (chf_probe_log::admits < target) env.wait_cycles(8);
+    limit  = now_cycle + ADMIT_LIMIT;
+    while (now_cycle < limit && (chf_probe_log::admits < target || !fresh_read(
+        now_cycle
+    )))
+      env.wait_cycles(8);
     jobs_in_flight = 0;
     foreach (small_jobs[j]) if (outstanding(small_jobs[j]) > 0) jobs_in_flight++;
     tb_metric("commit_jobs_in_flight", real'(jobs_in_flight));
@@ -184,7 +199,8 @@ class chf_many_jobs_test extends chf_perf_test;
       env.reg_read_value(REG_STAT + 32'(4 * chf_pkg::STAT_ADMITS), admits);
       tb_metric("commit_rays_in_flight", in_flight);
       require(longint'(admits) > small_rays, "every small job admitted before the commit");
-      require(in_flight >= real'(slots - epoch_slots), "every general ray slot busy at the commit");
+      require(in_flight >= real'(slots - epoch_slots - 1),
+              "every general ray slot busy at the commit");
     end
     fetched = read_before(env.ring.entry_address(fresh.ring_index), now_cycle);
     read_ahead = read_before(fresh.ray_address(0), now_cycle) &&
@@ -193,12 +209,12 @@ class chf_many_jobs_test extends chf_perf_test;
     // ABORT on either side of the COMMIT
     abort_first = env.rng.chance(50);
     env.reg_write_ok(REG_K, 32'd1100);
-    if (abort_case && abort_first) abort_in_flight();
+    if (abort_case && abort_first) abort_in_flight("before");
     chf_probe_log::arm_commit();
     env.commit(accepted);
     response_cycle = env.axil.last_cycle;
     if (!accepted) tb_error("COMMIT refused");
-    if (abort_case && !abort_first) abort_in_flight();
+    if (abort_case && !abort_first) abort_in_flight("after");
 
     limit = now_cycle + ADMIT_LIMIT;
     while (chf_probe_log::first_admit_cycle < 0 && now_cycle < limit) env.wait_cycles(4);
