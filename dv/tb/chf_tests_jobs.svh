@@ -44,9 +44,11 @@ class chf_many_jobs_test extends chf_perf_test;
     return 0;
   endfunction
 
-  function bit fresh_read(longint cycle);
-    return read_before(env.ring.entry_address(fresh.ring_index), cycle) &&
-        read_before(fresh.ray_address(0), cycle) && read_before(fresh.list_address(0), cycle);
+  function bit commit_ready(longint target);
+    if (chf_probe_log::admits < target) return 0;
+    if (!read_before(env.ring.entry_address(fresh.ring_index), now_cycle)) return 0;
+    if (!read_before(fresh.ray_address(0), now_cycle)) return 0;
+    return read_before(fresh.list_address(0), now_cycle);
   endfunction
 
   function int outstanding(chf_job job);
@@ -184,10 +186,7 @@ class chf_many_jobs_test extends chf_perf_test;
     // the new job's descriptor, first ray record and list have been read
     target = (small_rays + 16 > longint'(slots + 16)) ? small_rays + 16 : longint'(slots + 16);
     limit  = now_cycle + ADMIT_LIMIT;
-    while (now_cycle < limit && (chf_probe_log::admits < target || !fresh_read(
-        now_cycle
-    )))
-      env.wait_cycles(8);
+    while (now_cycle < limit && !commit_ready(target)) env.wait_cycles(8);
     jobs_in_flight = 0;
     foreach (small_jobs[j]) if (outstanding(small_jobs[j]) > 0) jobs_in_flight++;
     tb_metric("commit_jobs_in_flight", real'(jobs_in_flight));
