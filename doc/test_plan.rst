@@ -275,9 +275,9 @@ commit_many_jobs       Sixteen small jobs of 14 to 16 long lattice rays, three o
                        entries. The COMMIT follows once the probe has seen 16 admissions
                        past both the slot count and the small jobs' rays, and the new
                        job's descriptor, first ray record and list have been read. At
-                       least 12 small jobs must still have rays in flight, and
-                       the new job's first ray must be admitted within 16 cycles of the
-                       COMMIT response. Every result against the model, completions and
+                       least 12 small jobs must still have rays in flight, and the new
+                       job's first ray must be admitted within 16 cycles of the COMMIT
+                       response. Every result against the model, completions and
                        JOB_DONE in ring order
 commit_many_jobs_abort The same with an ABORT of the small job with the most rays running,
                        written just before or just after the COMMIT by the seed. The job
@@ -286,20 +286,20 @@ commit_many_jobs_abort The same with an ABORT of the small job with the most ray
 ====================== =======================================================================
 
 In the two ``commit_many_jobs`` tests the stimulus is checked at the COMMIT.
-ADMITS must exceed the rays of the small jobs, and ADMITS minus RAYS, sampled
-as in section 5, must be at least the ray count of CONFIG less one slot per
-epoch slot and one more for the spacing of the reads. Every slot open to the
-old epoch is then busy, whichever side of the general slots the reserved
-slots sit on. The new job's reads must have returned before the COMMIT, which
-makes the 16-cycle bound a rule of section 5.1 of the interface
-specification, and the test fails if they have not returned within 20,000
-cycles. The latency is measured as in
-``overlap_commit`` (section 5.1). The status writes must be presented in
-ring order, which the tests check from the cycle in which each one first
-appears on AW or W. Twenty jobs are posted, so the new job has 19 older jobs
-not completed at the COMMIT. That is within the completion table of the full
-and stripped builds and beyond that of the layout build, so the tests run in
-the regression only and not in ``make perf``.
+ADMITS must exceed the rays of the small jobs. ADMITS minus RAYS, read as one
+occupancy sample of section 5, must be at least the ray count of CONFIG less
+one slot per epoch slot and one more for the spacing of the reads, which holds
+whichever side of the general slots the reserved slots sit on. The new job's
+reads must have returned before the COMMIT, which makes the 16-cycle bound a
+rule of section 5.1 of the interface specification, and the test fails if they
+have not returned within 20,000 cycles. The latency is measured as in
+``overlap_commit`` (section 5.1).
+
+The status writes must be presented in ring order, which the tests check from
+the cycle in which each one first appears on AW or W. Twenty jobs are posted,
+so the new job has 19 older jobs not completed at the COMMIT. That is within
+the completion table of the full and stripped builds and beyond that of the
+layout build, so the tests run in the regression and not in ``make perf``.
 
 3.3 Faults, back-pressure and misses
 ------------------------------------
