@@ -945,17 +945,22 @@ module chf_bcache_waiters
   assign waiter_start = owner_pick || owner_claim;
   assign waiter_owner_next_valid = waiter_start || (owner_valid_q && !owner_open);
 
+  // Round-robin distance from the pointer, modulo the slot count
+  function automatic logic [COUNT_W:0] waiter_distance(int unsigned r);
+    if (RAY_W'(r) >= way_pointer_q) return (COUNT_W + 1)'(RAY_W'(r) - way_pointer_q);
+    return (COUNT_W + 1)'(r + RAYS) - (COUNT_W + 1)'(way_pointer_q);
+  endfunction
+
   always_comb begin
+    logic [COUNT_W:0] distance;
     waiter_turns_over = 1'b0;
     waiter_turns_far  = 1'b0;
     for (int unsigned r = 0; r < RAYS; r++) begin
       waiter_way[r] = way_q[r] && !(owner_valid_q && owner_q == RAY_W'(r));
       waiter_way_next[r] = way_d[r] && !(waiter_owner_next_valid && owner_next == RAY_W'(r));
       if (waiter_way[r] && waiter_turns_q[r] > COUNT_W'(RAYS)) waiter_turns_over = 1'b1;
-      if (waiter_way[r] && {1'b0, waiter_turns_q[r]} + (COUNT_W + 1)'(RAY_W'(RAY_W'(r) -
-          way_pointer_q)) > (COUNT_W + 1)'(RAYS)) begin
-        waiter_turns_far = 1'b1;
-      end
+      distance = {1'b0, waiter_turns_q[r]} + waiter_distance(r);
+      if (waiter_way[r] && distance > (COUNT_W + 1)'(RAYS)) waiter_turns_far = 1'b1;
     end
   end
 
@@ -1004,6 +1009,11 @@ module chf_bcache_waiters
 
   f_way_pointer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !waiter_turns_far);
+
+  // Slot numbers stay below the slot count, which need not be a power of two
+  f_slot_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      way_pointer_q < RAY_W'(RAYS) && pointer_q < RAY_W'(RAYS) && owner_q < RAY_W'(RAYS));
 
   // A group of the owner that meets a full file and takes no way keeps the turn
   f_turn_kept :
