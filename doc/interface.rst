@@ -219,6 +219,13 @@ later than EPOCH_CURRENT + 1 at the time it is posted. A job for a later
 epoch can hold the fetched-job slots while every epoch slot stays live, and
 the unit then stops making progress.
 
+A job fetched behind a job that waits for a future epoch is bound at fetch
+and holds its own epoch live while it waits. Until the future epoch is
+committed, the jobs posted behind the waiting job must therefore name at
+most two live epochs other than EPOCH_CURRENT (none in the formal build).
+With more, every slot that could be released is held by a waiting job, the
+COMMIT stays pending and the waiting job never binds.
+
 Every ray of a bound job uses that epoch's parameters, instance records and
 indirection table from admission to result, whatever commits happen meanwhile.
 
