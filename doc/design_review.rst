@@ -261,8 +261,8 @@ The following table gives the findings.
        jobs not closed and at most 31 older jobs not completed (interface
        specification, sections 3.2 and 5.1). Beyond 31, descriptor fetch
        waits for a completion
-     - ``dv/unit/result``, ``dv/unit/rayq``, ``overlap_commit``. The
-       top-level tests of many small admitted jobs are not yet in the suite
+     - ``dv/unit/result``, ``dv/unit/rayq``, ``overlap_commit``,
+       ``commit_many_jobs``, ``commit_many_jobs_abort``
    * - A3
      - With one live epoch, three reserved slots stay empty, so a steady run
        has at most 253 rays in flight against the 256 of the requirement
@@ -273,7 +273,8 @@ The following table gives the findings.
        extra rows in flops
      - ``dv/unit/rayq`` (every general slot busy under one epoch, reserved
        slots only for first rays), ``dv/unit/ram`` (260- and 68-row
-       mappings), ``perf`` and ``overlap_perf`` report the rays in flight
+       mappings), ``perf`` and ``overlap_perf`` (mean occupancy of the
+       steady window at least 255 of 256, 63 of 64 in the layout build)
    * - A4
      - Two unselected candidates within the blend radius of each other enter
        the blend as one box floor, so the blended distance exceeds the true
@@ -445,7 +446,8 @@ the findings.
        full-file waiters (G1), and a group that waits on an indirection
        line keeps the turn (G2). A reserved ray blocked by the hold
        releases its reservation to the owner. A way waiter owns a set
-       after at most RAYS turns of other rays
+       after at most as many turns of other rays as there are ray slots
+       (260, 68 in the layout build and 10 in the formal build)
      - ``dv/unit/owner`` (case 9), ``make formal`` (waiters), ``make
        model``
    * - C5
@@ -544,10 +546,11 @@ review left.
 The rule proposed for C4, that a way owner keeps its turn on a full MSHR
 file, and the rule that the two smallest unselected box bounds both enter
 the blend (A4) were reviewed by a reviewer new to both, with the
-requirements and the specification only. The rule for C4 is not in the
-design. G1 and G2 show that it does not bound the wait on its own, and a
-first build of it left a parked ray without a wake-up in the cache
-testbench (seeds 1 and 3). The reviewer worked the cases below by hand and with
+requirements and the specification only. G1 and G2 showed that it does not
+bound the wait on its own, and a first build of it left a parked ray without
+a wake-up in the cache testbench (seeds 1 and 3). The rule now in the design
+adds the owner's reservation ahead of the round-robin and is reviewed in
+section 9. The reviewer worked the cases below by hand and with
 two small scripts, an exact evaluation of sections 6.3 and 6.7 of the
 interface specification and a cycle model of the reservation pick with the
 full build's latencies (about 31 cycles from issue to the brick allocation
@@ -644,3 +647,154 @@ Every other case of the list above was worked without a fault. The
 reviewer notes that the design document's rule that the first ray joining
 an empty way mask becomes owner must be read as applying while no turn
 runs, because an owner in flight is outside the way mask.
+
+
+9 Review of the completion table, the reserve slots and the full-file reservation
+=================================================================================
+
+Three changes were reviewed by a reviewer new to them, with the
+requirements and the specification only: job slots released at close with
+per-job completion in a completion table (A2), the first-ray reserve slots
+placed after the 256 general slots (A3), and the way owner's reservation on
+a full MSHR file (C4, G1 and G2). The reviewer worked these cases by hand
+and with a cycle model of the owner's flag and reservation:
+
+* a COMMIT during an ABORT with every ray slot busy, with the aborted job
+  open and closed, and with the new-epoch job behind three open jobs
+* a full completion table and one one short of full at a COMMIT, ring wrap
+  with the table full, and an ABORT of a closed job found by its distance
+  from the oldest entry
+* an ABORT of a closed job with rays in flight and of a job whose status
+  write has been issued, and a result or status write error in a closed job
+* epoch reference counts and retirement with closed jobs in flight
+* every general slot busy and four COMMITs in a row, a reserved slot's ray
+  finishing while its epoch's later rays wait, and an ABORT of the job whose
+  first ray holds a reserved slot
+* the range of every slot number, count and mask that the specification
+  gives, and the per-slot RAM mapping
+* the owner's job aborted while it is flagged and parked, a poison or fill
+  error in the owned set, the owner's indirection line evicted while it
+  waits, MSHRs freed while the owner's group is in flight, and the formal
+  build's two MSHRs
+
+The following table gives the faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 20 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Epochs 5 to 8 live, a job X for epoch 9 posted, then jobs for epochs
+       5, 6 and 7, and a COMMIT held pending. Each job behind X is bound at
+       fetch and holds its epoch live while it waits behind X, so no slot is
+       released, the COMMIT stays pending and X never binds. The same hang
+       was in the design before the change
+     - High
+     - The interface specification (section 3.3) limits the jobs posted
+       behind a job for an uncommitted epoch to at most two live epochs
+       other than EPOCH_CURRENT (none in the formal build)
+     - Specification rule. ``retire_order`` runs a legal case with one
+       older epoch named behind the waiting job. The testbench does not
+       check the rule (known issue)
+   * - H2
+     - A job bound to a superseded epoch and aborted before it admits a ray
+       was said to close at the abort, while the design closes jobs in ring
+       order, so behind a long open job its epoch stays live and a pending
+       COMMIT waits
+     - Medium
+     - The interface specification (section 3.2) states that jobs close in
+       ring order and that a failed or aborted job counts as admitting until
+       it closes
+     - Reading
+   * - H3
+     - The README gave the old condition of the commit bound
+     - Low
+     - The README gives the conditions of section 5.1
+     - Reading
+   * - S1
+     - The README said that four of the 256 ray slots are reserved
+     - Low
+     - The README gives the slot layout and the measured occupancy
+     - Reading
+   * - S2
+     - With the completion entry (5 bits) in the admission record of
+       ``chf_result``, the per-slot RAM table of the design document gives
+       widths from before the merge, and a static RAM of ``chf_rayq`` that
+       grew by two more bits would move past the 1,024-bit split limit to 15
+       macros
+     - Low
+     - None in this release. The table is not recomputed and the split
+       choice is not asserted at elaboration
+     - Known issue
+   * - S3
+     - The test plan checked the step-rate target only in a build with 256
+       ray slots, which no build has after the change
+     - Low
+     - The condition is 256 general ray slots, the rays field of CONFIG
+     - Reading
+   * - O1
+     - The owner, flagged and parked, is woken by another candidate's
+       indirection fill and issues. An MSHR is reserved for it after the
+       issue, which clears the flag, but its group does not carry it, meets
+       the full file again and sets the flag, and a second MSHR is
+       reserved for the same ray. No rule says which of the two it carries
+       or releases
+     - Medium
+     - None in this release
+     - Known issue
+   * - O2
+     - The owner's indirection line is not pinned while it waits flagged, so
+       another ray can take its way, the owner's reservation is spent on
+       the indirection miss, and the round can repeat without a bound
+     - Medium
+     - None in this release. Keeping the owner's indirection line pinned
+       until its turn ends would remove it
+     - Known issue
+   * - O3
+     - The owner, flagged on a full file, is finished with MEM_ERROR by an
+       error line of another candidate, without a finish pass, so its flag,
+       reservation and turn last until its slot is freed at its result's
+       write response
+     - Medium
+     - None in this release
+     - Known issue
+   * - O4
+     - A pick registered with the owner's flag set names the owner in the
+       cycle its FINISH issues, so an MSHR freed in that cycle is reserved
+       for a ray with no further pass until its result is acknowledged
+     - Low
+     - None in this release
+     - Known issue
+   * - O5
+     - The two-group bound of the design document counts from events that
+       can come before the owner's set is known, so the wait is set by later
+       events than the ones named
+     - Low
+     - None in this release
+     - Known issue
+   * - O6
+     - The way-mask bound was given as RAYS turns, while the mask covers
+       every ray slot, the reserved ones included
+     - Low
+     - The bound is the number of ray slots, and the waiters' counters are
+       sized by it
+     - ``make formal`` (waiters)
+   * - O7
+     - A group of the owner whose lane of the owned set replays because
+       another lane allocated for a line of another set ends the turn with
+       the way still free, so a way waiter can lose one turn per other
+       candidate of its step
+     - Medium
+     - None in this release (row G2)
+     - Known issue
+   * - O8
+     - The README still listed the owner bench as failing and the kept turn
+       as not built
+     - Low
+     - The README gives the rule now in the design
+     - Reading

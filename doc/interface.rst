@@ -153,7 +153,9 @@ RING_HEAD equals RING_TAIL.
 A fetched job holds one of four job slots while it admits rays, and one entry
 of the completion table from its descriptor fetch until it completes. A job
 closes when it has admitted its last ray, or when it fails or is aborted
-before that, and its job slot is then free for the next descriptor. Its
+before that, and its job slot is then free for the next descriptor. Jobs
+close in ring order, so a failed or aborted job closes only after every
+older job has closed, and until then it counts as admitting (section 3.3). Its
 entry stays until the job completes and holds what completion needs (the
 count of results not yet acknowledged, abort, error and status state). The
 following table gives the depth of the completion table.

@@ -544,8 +544,8 @@ The performance tests read the statistics counters over a window and print
 MET|MISSED`` lines. A MISSED line counts as an error, so the test fails. A
 figure taken outside the conditions of its target gets a METRIC line and an
 INFO line with the reason, and no TARGET line. The step rate and the hit rate
-are checked only in a build with 256 ray slots, and the throughput ratio only
-over 4,000 cycles around the commit. The commit latency is checked wherever
+are checked only in a build with 256 general ray slots (the rays field of
+CONFIG), and the throughput ratio only over 4,000 cycles around the commit. The commit latency is checked wherever
 it is measured. In the stripped build the counters are absent, so ``perf`` and
 ``commit_perf`` check correctness only, and the overlap tests check their
 targets from the probe.

@@ -21,8 +21,9 @@ never drains the unit.
 
 ## Features
 
-- 256 ray slots, four of them reserved for the first ray of each epoch, up
-  to 8 candidate instances per ray, eight box-bound lanes and four trilinear
+- 256 general ray slots and, after them, one reserved slot per epoch slot
+  for the first ray of each epoch (260 slots in all), up to 8 candidate
+  instances per ray, eight box-bound lanes and four trilinear
   sampler lanes, one pass per cycle.
 - 64 KB brick cache in eight parity banks of eight ways, each sub-bank kept
   in two copies so that two lanes can read it at once, 16 MSHRs with merged
@@ -35,12 +36,16 @@ never drains the unit.
   range invalidate, retirement reports in sequence order and job abort. The
   first ray of a job waiting for a new epoch is read ahead, so it is
   admitted a few cycles after the COMMIT.
+- Four job slots, each released when its job's last ray is admitted, and a
+  completion table of 32 jobs that keeps completion in ring order, with
+  status writes issued back to back.
 - AXI4-Lite register slave, 256-bit AXI4 master with 32 reads outstanding,
   completion interrupt.
 - One configuration struct (`chf_pkg::chf_cfg_t`). The full build has smooth
   blending and statistics counters, the stripped build has neither. The
-  layout build has 64 rays and a 16 KB cache, and the formal build 8 rays,
-  two epoch slots and two MSHRs.
+  layout build has 64 rays (68 slots), a 16 KB cache and a completion
+  table of 16 jobs, and the formal build 8 rays (10 slots), two epoch
+  slots, two MSHRs and 8 completion entries.
 
 ## Repository
 
@@ -143,35 +148,38 @@ design's turn rule fails its bounded-wait check as required.
 
 Each line is a missed target, a check not yet run, or a known weakness.
 
-- Four of the 256 ray slots are reserved, one per epoch slot, for the first
-  ray of each epoch. A run with one live epoch therefore holds at most 253
-  rays, against the 256 of the step-rate target's condition.
-- The 16-cycle admission bound after a commit holds only for a job that is
-  among the four oldest jobs not completed and whose first ray has been read
-  ahead. A job further back in the ring waits until it is fetched. A look-ahead
-  of the epoch field alone is not enough, because the job also needs a job
-  slot, and all four are held by older jobs that complete in ring order.
+- The 16-cycle admission bound after a commit holds for a job with at most
+  three older jobs not closed and at most 31 older jobs not completed (15 in
+  the layout build), interface specification section 5.1. With more jobs
+  than that in flight, descriptor fetch waits for a completion and the bound
+  does not hold for that job.
+- Jobs posted behind a job for an epoch not yet committed may name at most
+  two live epochs other than EPOCH_CURRENT (interface specification, section
+  3.3, design review H1). The unit hangs if software breaks the rule, and
+  the testbench does not check it. Jobs close in ring order, so an aborted
+  job behind a long open job keeps its epoch live until that job closes
+  (H2).
 - The margin rule of a blending epoch (interface specification, section
   4.6) is not checked by the reference model, the scene builder or the
   baker. `blend_fillet` and `fillet.scene` break it on purpose, because
   their margins are below the blend's largest reduction, and the random
   tests' default blend radius of 0.25 is not checked against it.
-- Under a full MSHR file the bound on a way waiter's wait does not hold
-  (design review, C4). `dv/unit/owner` drives the swap at the waiter ports
-  and fails on the present design, so it is listed in
-  `dv/known_failures.list`. The fix that the review of the plan gave (an
-  owner keeps its turn on a full file) was built and left a parked ray
-  without a wake-up in the cache testbench, and the later review shows that
-  it does not bound the wait on its own (design review, G1 and G2). The
-  Murphi message model has that rule (rule 27) and passes with it, and fails
-  its bounded-wait check with the design's rule. No model or proof reaches
-  an owner that meets a full MSHR file at the design's sizes (G3). The
-  fixes of C5 and C6 are covered by cases 7 and 8 of `dv/unit/bcache`,
-  which drive chf_bcache_waiters at its ports and fail with each fix
-  removed. The waiters proof still leaves the hold outputs open (E2).
-- A turn of a way owner ends on a pass group that allocates for another
-  line, such as its indirection line evicted while it was parked, so
-  repeated evictions can make an owner lose every turn (design review, G2).
+- A way owner whose pass group finds the MSHR file full keeps its turn and
+  is reserved the next freed MSHR ahead of the other full-file waiters
+  (design review, C4 and G1). The waiters proof shows, by k-induction, that
+  a ray in the way mask sees at most as many turns of other rays as there
+  are ray slots, with the hold outputs connected (E2). `dv/unit/owner`
+  (cases 9 and 10) drives the swap and the indirection allocation at the
+  waiter ports. A turn still ends on a group whose lane of the owned set
+  replays behind a lane that allocated for another line, so a way waiter
+  can lose one turn per other candidate of its step (G2, O7), and the
+  owner's indirection line is not pinned while it waits, so its
+  reservation can be spent there repeatedly (O2). Two reservations can be
+  granted to one ray (O1), an owner finished by an error line keeps its
+  flag and reservation until its slot is freed (O3), and a pick registered
+  in the cycle of the owner's FINISH can reserve an MSHR for it (O4). The
+  bound of two owner groups in the design document counts from events that
+  can come too early (O5). The Murphi message model has one set (G3).
 - The set hold (`hold_valid_o` of chf_bcache_waiters) is combinational from
   the slot-free input and the brick-stage compare into the MSHR grant path
   (design review, E1). The waiters alone meet 2.5 ns with +958 ps on that
@@ -204,8 +212,15 @@ Each line is a missed target, a check not yet run, or a known weakness.
   UNIT=chf_bcache_waiters`).
 - The second box floor added flops to chf_box, chf_xform, chf_bcache,
   chf_trilin and chf_fold of the full build (409, 320, 288, 256 and 64 bits,
-  counted after a Yosys flatten, not by a make target), and none of these
-  units was synthesized again after it.
+  counted after a Yosys flatten, not by a make target). Of these units only
+  chf_fold of the layout build was synthesized again after it. The reserve
+  slots, the completion table and the full-file reservation were not
+  synthesized (chf_rayq, chf_result, chf_bcache).
+- chf_rayq still takes the whole epoch parameter record (888 bits) and
+  reads 24 of them. Every other unit takes its own parameter view.
+- The per-slot RAM table of the design document gives the record widths of
+  chf_result from before the completion entry, and the choice between
+  macros and flop rows is not asserted at elaboration (design review, S2).
 - The `stress` cover point `mshr_full_during_tokens` (every MSHR busy
   while a commit's copy tokens are in flight) is no longer reached. It was
   reached twice before the scene boxes were fitted to their cells and the
@@ -242,8 +257,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - `make formal` proves its properties per unit under assumptions on the
   unit's inputs (test plan, section 10). The t property of chf_cone is a
   bounded proof (BMC, 64 cycles), monotonic t and aperture are proved for
-  each step and not across the cone RAM, the bounded wait of a way waiter is
-  not proved, and no cover trace checks the assumptions for vacuity.
+  each step and not across the cone RAM, and no cover trace in `make
+  formal` checks the assumptions for vacuity.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
   4 LSB. The cause is the 8-bit trilinear weight, whose bound section 7.6
   of the interface specification gives with this case. A float64 model with
