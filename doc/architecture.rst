@@ -488,7 +488,7 @@ Type                Unit           Bits Fields
                                         IND_INVAL_LINES
 ``fold_params_t``   ``chf_fold``   52   BLEND_RADIUS bits 19:0, BLEND_FACTOR
 ``cone_params_t``   ``chf_cone``   64   K, EPSILON, STEP_LIMIT, STEP_SCALE
-``epoch_params_t``  ``chf_rayq``   222  Live flag, sequence number and every scalar
+``rayq_params_t``   ``chf_rayq``   6    Live flag, INST_COUNT
 =================== ============== ==== ================================================
 
 A build without smooth blending keeps the fields of ``fold_params_t`` but

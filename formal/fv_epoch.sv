@@ -44,21 +44,21 @@ module fv_epoch
   // Unit
   // ==========================================================================
 
-  staging_t                       staging;
-  logic                           staging_busy;
-  logic                           commit_pending;
-  seq_t                           current_seq;
-  logic                           retire_valid;
-  seq_t                           retire_seq;
-  epoch_params_t [MAX_EPOCHS-1:0] params;
-  logic          [          15:0] fetch_ptr_q;
-  epoch_state_e                   lookup_state;
-  epoch_t                         lookup_slot;
-  logic                           token_request;
-  epoch_t                         token_epoch;
-  token_done_t                    token_done;
-  logic                           lookup_live_q;
-  epoch_t                         lookup_slot_q;
+  staging_t                      staging;
+  logic                          staging_busy;
+  logic                          commit_pending;
+  seq_t                          current_seq;
+  logic                          retire_valid;
+  seq_t                          retire_seq;
+  rayq_params_t [MAX_EPOCHS-1:0] params;
+  logic         [          15:0] fetch_ptr_q;
+  epoch_state_e                  lookup_state;
+  epoch_t                        lookup_slot;
+  logic                          token_request;
+  epoch_t                        token_epoch;
+  token_done_t                   token_done;
+  logic                          lookup_live_q;
+  epoch_t                        lookup_slot_q;
 
   always_comb begin
     staging         = '0;
@@ -77,7 +77,7 @@ module fv_epoch
       .current_seq_o      (current_seq),
       .retire_valid_o     (retire_valid),
       .retire_seq_o       (retire_seq),
-      .params_o           (params),
+      .rayq_params_o      (params),
       .fold_params_o      (),
       .cone_params_o      (),
       .cache_params_o     (),

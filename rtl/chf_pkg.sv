@@ -542,13 +542,6 @@ package chf_pkg;
     inval_entry_t [INVALS-1:0] inval;
   } staging_t;
 
-  // Per epoch slot, copied at commit
-  typedef struct packed {
-    logic     live;
-    seq_t     seq;
-    scalars_t scalars;
-  } epoch_params_t;
-
   // Job epoch lookup
   typedef enum logic [1:0] {
     EPOCH_LIVE    = 2'd0,
@@ -562,6 +555,12 @@ package chf_pkg;
 
   // The instance views box_view_t and xform_view_t are kept with the
   // instance record. These take one entry per epoch slot.
+
+  // Ray queue view
+  typedef struct packed {
+    logic       live;
+    logic [4:0] inst_count;
+  } rayq_params_t;
 
   // Fold view, with the blend radius modulo 2^20
   typedef struct packed {

@@ -60,7 +60,7 @@ module chf_top
   seq_t                                    current_seq;
   logic                                    retire_valid;
   seq_t                                    retire_seq;
-  epoch_params_t [   MAX_EPOCHS-1:0]       params;
+  rayq_params_t  [   MAX_EPOCHS-1:0]       rayq_params;
   fold_params_t  [   MAX_EPOCHS-1:0]       fold_params;
   cone_params_t  [   MAX_EPOCHS-1:0]       cone_params;
   cache_params_t [   MAX_EPOCHS-1:0]       cache_params;
@@ -208,7 +208,7 @@ module chf_top
       .current_seq_o      (current_seq),
       .retire_valid_o     (retire_valid),
       .retire_seq_o       (retire_seq),
-      .params_o           (params),
+      .rayq_params_o      (rayq_params),
       .fold_params_o      (fold_params),
       .cone_params_o      (cone_params),
       .cache_params_o     (cache_params),
@@ -295,7 +295,7 @@ module chf_top
       .lookup_seq_o        (lookup_seq),
       .lookup_state_i      (lookup_state),
       .lookup_slot_i       (lookup_slot),
-      .params_i            (params),
+      .params_i            (rayq_params),
       .ray_admit_o         (ray_admit),
       .ray_admit_epoch_o   (ray_admit_epoch),
       .job_ref_o           (job_ref),

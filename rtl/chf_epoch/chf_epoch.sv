@@ -19,7 +19,7 @@ module chf_epoch
     output seq_t current_seq_o,
     output logic retire_valid_o,
     output seq_t retire_seq_o,
-    output epoch_params_t [MAX_EPOCHS-1:0] params_o,
+    output rayq_params_t [MAX_EPOCHS-1:0] rayq_params_o,
     output fold_params_t [MAX_EPOCHS-1:0] fold_params_o,
     output cone_params_t [MAX_EPOCHS-1:0] cone_params_o,
     output cache_params_t [MAX_EPOCHS-1:0] cache_params_o,
@@ -350,11 +350,10 @@ module chf_epoch
   // ==========================================================================
 
   always_comb begin
-    params_o = '0;
+    rayq_params_o = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      params_o[s].live    = live_q[s];
-      params_o[s].seq     = seq_q[s];
-      params_o[s].scalars = scalars_q[s];
+      rayq_params_o[s].live       = live_q[s];
+      rayq_params_o[s].inst_count = scalars_q[s].inst_count;
     end
   end
 

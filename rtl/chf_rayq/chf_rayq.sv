@@ -27,7 +27,7 @@ module chf_rayq
     output seq_t lookup_seq_o,
     input epoch_state_e lookup_state_i,
     input epoch_t lookup_slot_i,
-    input epoch_params_t [MAX_EPOCHS-1:0] params_i,
+    input rayq_params_t [MAX_EPOCHS-1:0] params_i,
     output logic ray_admit_o,
     output epoch_t ray_admit_epoch_o,
     output logic job_ref_o,

@@ -31,7 +31,7 @@ module tb_epoch;
   seq_t                           current_seq;
   logic                           retire_valid;
   seq_t                           retire_seq;
-  epoch_params_t [MAX_EPOCHS-1:0] params;
+  rayq_params_t  [MAX_EPOCHS-1:0] params;
   fold_params_t  [MAX_EPOCHS-1:0] fold_params;
   cone_params_t  [MAX_EPOCHS-1:0] cone_params;
   cache_params_t [MAX_EPOCHS-1:0] cache_params;
@@ -82,7 +82,7 @@ module tb_epoch;
       .current_seq_o      (current_seq),
       .retire_valid_o     (retire_valid),
       .retire_seq_o       (retire_seq),
-      .params_o           (params),
+      .rayq_params_o      (params),
       .fold_params_o      (fold_params),
       .cone_params_o      (cone_params),
       .cache_params_o     (cache_params),
@@ -330,8 +330,8 @@ module tb_epoch;
       for (int seq = 0; seq < 256; seq++) begin
         if (epoch_model[seq].live) begin
           slot = epoch_model[seq].slot;
-          if (int'(params[slot].seq) != seq || params[slot].scalars !== epoch_model[seq].scalars) begin
-            fail($sformatf("params[%0d] differ from epoch %0d", slot, seq));
+          if (params[slot].inst_count !== epoch_model[seq].scalars.inst_count) begin
+            fail($sformatf("ray queue view of slot %0d differs from epoch %0d", slot, seq));
           end
           if (fold_params[slot] !== expected_fold(epoch_model[seq].scalars)) begin
             fail($sformatf("fold view of slot %0d differs from epoch %0d", slot, seq));

@@ -64,7 +64,7 @@ module tb_rayq;
   seq_t                           lookup_seq;
   epoch_state_e                   lookup_state;
   epoch_t                         lookup_slot;
-  epoch_params_t [MAX_EPOCHS-1:0] params;
+  rayq_params_t  [MAX_EPOCHS-1:0] params;
   logic                           ray_admit;
   epoch_t                         ray_admit_epoch;
   logic                           job_ref;
@@ -206,9 +206,8 @@ module tb_rayq;
     end
     params = '0;
     for (int e = 0; e < int'(CFG.epoch_slots); e++) begin
-      params[e].live               = epochs[e].live;
-      params[e].seq                = epochs[e].seq;
-      params[e].scalars.inst_count = 5'(epochs[e].inst_count);
+      params[e].live       = epochs[e].live;
+      params[e].inst_count = 5'(epochs[e].inst_count);
     end
   end
 
