@@ -105,13 +105,14 @@ on the present RTL and scenes, and a missed target fails its test.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8 | 1.00 (252 rays in flight, hit rate 1.00, 1.00 passes per step); short form 1.00 | `make perf` and `make test`, test `perf` |
-| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3.4% select five or more, steady window | at least 0.8 | 0.933 (hit rate 1.00, 1.07 passes per step, 0.037 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back; short form 0.939 full and 0.935 stripped | `make perf` and `make test`, test `overlap_perf` |
-| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.873, 1.013 passes per step, 0.013 replays per step, hit rate 0.992 | `make perf`, test `scene` with `+measure` |
-| Same, layout build (64 rays, 16 KB cache), test `perf` | none for 60 rays in flight | 0.557 (60 rays in flight, hit rate 1.00), on the tree before the second box floor and the fitted scene boxes | `make perf BUILD=layout` |
-| First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) | `make perf`, test `commit_perf` |
-| Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4, 251 to 252 slots occupied) on both builds, short form included | `make perf` and `make test`, test `overlap_commit` |
-| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 1.005 under the overlap load (`overlap_commit`); short form 0.997 full and 0.989 stripped | `make perf` and `make test` |
+| Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8, with the mean occupancy of the steady window at least 255 of 256 | 1.00 (mean occupancy 255.7 of 256 general slots, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf`; the short form runs in `make test` |
+| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3.4% select five or more, steady window | at least 0.8, occupancy as above | 0.931 (mean occupancy 255.5, hit rate 1.00, 1.07 passes per step, 0.040 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf`; the short form runs in `make test` |
+| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.874, 1.013 passes per step, 0.013 replays per step, hit rate 0.992 | `make perf`, test `scene` with `+measure` |
+| Same, layout build (64 rays, 16 KB cache), test `perf` | none for 64 rays in flight, occupancy at least 63 of 64 | 0.595 (mean occupancy 63.8 of 64, hit rate 1.00) | `make perf BUILD=layout` |
+| First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) on the full and the layout build | `make perf`, test `commit_perf` |
+| Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4, 256 of 256 general slots occupied; 64 of 64 in the layout build) | `make perf` and `make test`, test `overlap_commit` |
+| Same, every slot busy with rays of 16 small admitted jobs of the old epoch, with and without an abort of one of them | at most 16 cycles | 6 cycles on the full and the stripped build, completion reports and interrupts in ring order | `make test`, tests `commit_many_jobs` and `commit_many_jobs_abort` |
+| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 1.003 under the overlap load (`overlap_commit`); layout build 1.009 and 1.033 | `make perf` and `make perf BUILD=layout` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.73% of 4,096 rays in the full build and 99.71% in the stripped build (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off, 11 and 12 misses printed by the test); 99.75% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
 | Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.2% of all lines and 98.7% of all branches, every cover group bin and cover property of the test plan and every `stress` counter but one reached (known issues), 14 points of constant functions excluded | `make coverage` |
@@ -248,12 +249,12 @@ Each line is a missed target, a check not yet run, or a known weakness.
   test. Verilator ran out of memory on the flattened netlist of the layout
   build (253 MB, above 7.8 GB and climbing with 4 GB left), so no test has
   run on a netlist.
-- The 64-ray layout build (60 general slots) runs 0.557 ray-steps per cycle
-  on the lattice scene of test `perf` with 60 rays in flight and a hit rate
-  of 1.00 (`make perf BUILD=layout`), below the 0.8 that the requirements
-  set for 256 rays in flight. Each ray takes about 108 cycles a step, so 60
-  rays cannot fill the loop. On `overlap.scene`, whose 81 bricks do not fit
-  the 16 KB cache, it runs 0.093 at a hit rate of 0.78.
+- The 64-ray layout build runs 0.595 ray-steps per cycle on the lattice
+  scene of test `perf` with a mean occupancy of 63.8 of 64 slots and a hit
+  rate of 1.00 (`make perf BUILD=layout`), below the 0.8 that the
+  requirements set for 256 rays in flight. Each ray takes about 107 cycles a
+  step, so 64 rays cannot fill the loop. On `overlap.scene`, whose 81 bricks
+  do not fit the 16 KB cache, it runs 0.065 at a hit rate of 0.70.
 - `make formal` proves its properties per unit under assumptions on the
   unit's inputs (test plan, section 10). The t property of chf_cone is a
   bounded proof (BMC, 64 cycles), monotonic t and aperture are proved for
