@@ -840,19 +840,19 @@ the full and the layout build, taken by ``make perf`` and
 =========================== =========== ===========
 Metric                      Full        Layout
 =========================== =========== ===========
-steps_per_cycle             1.00        0.557
+steps_per_cycle             1.00        0.595
 passes_per_step             1.00        1.00
 hit_rate                    1.00        1.00
-steps_per_ray               24.3        24.1
-rays_in_flight              252         60
+steps_per_ray               30.4        29.6
+rays_in_flight              256         64
+slots_occupied_mean         255.7       63.8
 commit_wait                 4           4
 commit_wait_loaded          4           4
-commit_throughput_ratio     0.996       1.008
+commit_throughput_ratio     0.996       1.009
 =========================== =========== ===========
 
-The layout build's rate is 0.557 with seeds 2 and 3 as well, run from the
-same binary with ``+test=perf +rays=4096``. Sixty rays at 0.557 steps per
-cycle give about 108 cycles from one step of a ray to its next, which
+Sixty-four rays at 0.595 steps per cycle in the layout build give about
+108 cycles from one step of a ray to its next, which
 points to the length of the step loop, not the issue rate, as the limit of
 that build. The loop length was not measured on its own.
 
@@ -866,26 +866,26 @@ the cache, and most replayed lanes are misses or fill displacements.
 =================================== =========== ===========
 Metric                              Full        Layout
 =================================== =========== ===========
-steps_per_cycle (counters)          0.940       0.093
-steps_per_cycle (probe)             0.940       0.093
-selected candidates 5 or more       3.0%        3.1%
-passes per step                     1.06        3.14
-replay groups per step              0.034       2.11
-replayed lanes per step, miss       0.000       1.33
-replayed lanes per step, fill       0.000       1.72
-replayed lanes per step, sub-bank   0.034       0.21
-hit_rate (1 - MISSES / LOOKUPS)     1.000       0.780
-served_rate (HITS / LOOKUPS)        0.988       0.461
-slots occupied, mean                251.7       60.0
+steps_per_cycle (counters)          0.931       0.065
+steps_per_cycle (probe)             0.931       0.065
+selected candidates 5 or more       3.5%        3.4%
+passes per step                     1.07        2.43
+replay groups per step              0.040       1.40
+replayed lanes per step, miss       0.000       1.41
+replayed lanes per step, fill       0.000       0.53
+replayed lanes per step, sub-bank   0.040       0.12
+hit_rate (1 - MISSES / LOOKUPS)     1.000       0.703
+served_rate (HITS / LOOKUPS)        0.985       0.566
+slots occupied, mean (probe)        255.7       64.0
 commit_latency                      6 cycles    6 cycles
 commit_wait                         4           4
-commit_throughput_ratio             0.983       1.049
+commit_throughput_ratio             1.003       1.033
 =================================== =========== ===========
 
-Test ``scene`` with ``+measure`` on ``perf.scene`` gives 0.876 steps per
-cycle over the whole run in the full build (1.01 passes and 0.014 replays
-per step, hit rate 0.992), and 0.189 in the layout build (1.77 passes and
-0.76 replays per step, hit rate 0.745).
+Test ``scene`` with ``+measure`` on ``perf.scene`` gives 0.874 steps per
+cycle over the whole run in the full build (1.01 passes and 0.013 replays
+per step, hit rate 0.992), and 0.185 in the layout build (1.41 passes and
+0.41 replays per step, hit rate 0.718).
 
 The probe sees the epoch slot taken 2 cycles after the COMMIT write's
 response, and COMMIT_WAIT counts from there.
