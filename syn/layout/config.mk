@@ -6,12 +6,20 @@ CHF_BUILD = layout
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
 
-# The whole top is laid out when UNIT is empty, otherwise one unit as top.
-# Both share this file and the constraints.
+# The whole top is laid out when UNIT is empty, otherwise one module as top.
+# A module of the core is named by itself. A sub-module whose instance sets
+# parameters has a layout name of its own below, so that two instances of
+# one module keep apart.
 UNIT ?=
 
-export DESIGN_NAME     = $(if $(UNIT),$(UNIT),chf_top)
-export DESIGN_NICKNAME = $(DESIGN_NAME)_layout
+CHF_MODULE_chf_result_records = chf_ram_1r1w
+CHF_PARAMS_chf_result_records = DEPTH 64 WIDTH 36
+CHF_MODULE_chf_result_results = chf_ram_1r1w
+CHF_PARAMS_chf_result_results = DEPTH 64 WIDTH 64
+
+export DESIGN_NAME        = $(or $(CHF_MODULE_$(UNIT)),$(UNIT),chf_top)
+export DESIGN_NICKNAME    = $(or $(UNIT),chf_top)_layout
+export VERILOG_TOP_PARAMS = $(CHF_PARAMS_$(UNIT))
 export FLOW_VARIANT    = pnr
 
 # ============================================================================
@@ -30,8 +38,36 @@ export HOLD_SLACK_MARGIN = 20
 # Floorplan
 # ============================================================================
 
-export CORE_UTILIZATION  = 35
+CHF_UTILIZATION = 35
+CHF_MARGIN      = 2
+CHF_PIN_PITCH   = 0.048
+CHF_PIN_TRACKS  = 6
+
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
+
+# The die side is the larger of the side that the utilization gives and the
+# side whose edges hold every port bit six tracks apart. Every flow step
+# reads this file again, so the floorplan step finds the synthesis figures.
+CHF_STAT  = $(WORK_HOME)/reports/$(PLATFORM)/$(DESIGN_NICKNAME)/$(FLOW_VARIANT)/synth_stat.txt
+CHF_FLOOR := $(shell $(CHF_SYN)/floorplan.py $(CHF_STAT) $(DESIGN_NAME) \
+               --utilization $(CHF_UTILIZATION) --margin $(CHF_MARGIN) \
+               --pin-pitch $(CHF_PIN_PITCH) --pin-tracks $(CHF_PIN_TRACKS))
+
+# Synthesis runs before the statistics exist and needs no floorplan. A
+# floorplan step without them stops on the missing die area.
+ifeq ($(words $(CHF_FLOOR)),8)
+export DIE_AREA  = $(wordlist 1,4,$(CHF_FLOOR))
+export CORE_AREA = $(wordlist 5,8,$(CHF_FLOOR))
+endif
+
+# ============================================================================
+# Pins
+# ============================================================================
+
+# Pins go on all four edges, M4 on one pair and M5 on the other, at least
+# four tracks apart so that the edge keeps free tracks between them.
+export IO_PLACER_H     = M4
+export IO_PLACER_V     = M5
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
