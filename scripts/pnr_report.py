@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# pnr_report.py : layout sign-off table of every unit
+# pnr_report.py : layout sign-off table of every module
 # ============================================================================
 
 import argparse
@@ -127,8 +127,8 @@ def parse_logs(folder, errors):
     return seconds, peak_kb
 
 
-def check(values, errors, design):
-    if values.get("design", design) != design:
+def check(values, errors, design, nickname):
+    if values.get("design", nickname) != nickname:
         errors.append(f"{design}: the sign-off summary is of {values['design']}")
     if values.get("cells") == 0:
         errors.append(f"{design}: the layout holds no cells")
@@ -143,27 +143,29 @@ def check(values, errors, design):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Layout sign-off table of every unit")
+    parser = argparse.ArgumentParser(description="Layout sign-off table of every module")
     parser.add_argument("work", type=Path, help="flow work folder (WORK_HOME)")
-    parser.add_argument("designs", nargs="+", help="unit or top names")
+    parser.add_argument("designs", nargs="+", help="module names, each as module or module:unit")
     parser.add_argument("--out", type=Path, help="table file")
     args = parser.parse_args()
 
     errors = []
     header = (
-        f"{'design':<12} {'cells':>7} {'area_um2':>10} {'macros':>6} "
+        f"{'module':<20} {'unit':<12} {'cells':>7} {'area_um2':>10} {'macros':>6} "
         + " ".join(f"{k + '_' + c:>9}" for c in CORNERS for k in ("setup", "hold"))
         + f" {'unrouted':>8} {'drc':>5} {'wall_min':>8} {'peak_gb':>7}"
     )
     rows = [header]
-    for design in args.designs:
+    for entry in args.designs:
+        design, _, unit = entry.partition(":")
+        unit = unit or design
         nickname = f"{design}_layout"
         summary = args.work / "reports" / PLATFORM / nickname / VARIANT / "signoff.txt"
         logs = args.work / "logs" / PLATFORM / nickname / VARIANT
         final = args.work / "results" / PLATFORM / nickname / VARIANT / "6_final.odb"
         if not summary.is_file():
             errors.append(f"{summary} is missing")
-            rows.append(f"{design:<12} no sign-off summary")
+            rows.append(f"{design:<20} {unit:<12} no sign-off summary")
             continue
         if not final.is_file():
             errors.append(f"{final} is missing")
@@ -171,12 +173,12 @@ def main():
             errors.append(f"{summary} is older than {final}")
         values = parse_summary(summary, errors)
         seconds, peak_kb = parse_logs(logs, errors)
-        check(values, errors, design)
+        check(values, errors, design, nickname)
         if any(key not in values for key in INTEGERS + FIGURES):
-            rows.append(f"{design:<12} incomplete sign-off summary")
+            rows.append(f"{design:<20} {unit:<12} incomplete sign-off summary")
             continue
         rows.append(
-            f"{design:<12} {values['cells']:>7} {values['area_um2']:>10.1f} "
+            f"{design:<20} {unit:<12} {values['cells']:>7} {values['area_um2']:>10.1f} "
             f"{values['macros']:>6} "
             + " ".join(
                 f"{values[f'{k}_ps_{c}']:>9.1f}" for c in CORNERS for k in ("setup", "hold")

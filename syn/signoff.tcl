@@ -22,7 +22,7 @@ proc figure { name value } {
 }
 
 set out [open $summary w]
-puts $out [format "%-22s %s" design $::env(DESIGN_NAME)]
+puts $out [format "%-22s %s" design $::env(DESIGN_NICKNAME)]
 
 # ============================================================================
 # Size
