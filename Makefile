@@ -129,9 +129,18 @@ SYN_HOME  := $(CURDIR)/build/syn
 SYN_CORES := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 UNIT      ?=
 
-# Layout units, those of known size smallest first
-PNR_UNITS := chf_fold chf_result chf_trilin chf_cone chf_xform chf_epoch \
-             chf_regs chf_mem chf_box chf_rayq chf_bcache
+# Units of the layout build, smallest first
+PNR_UNITS := chf_regs chf_mem chf_cone chf_xform chf_box chf_fold chf_epoch \
+             chf_result chf_rayq chf_trilin chf_bcache
+
+# Layout modules as module:unit, smallest first. A unit above 40,000 cells
+# is laid out as its sub-modules, a repeated lane once.
+PNR_COVER := chf_regs:chf_regs \
+             chf_mem:chf_mem \
+             chf_trilin_lane:chf_trilin \
+             chf_fold:chf_fold
+PNR_MODULES = $(foreach pair,$(PNR_COVER),$(firstword $(subst :, ,$(pair))))
+PNR_UNIT_OF = $(lastword $(subst :, ,$(filter $(1):%,$(PNR_COVER))))
 
 ORFS       = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES)
@@ -139,7 +148,7 @@ SYN_TIMING = RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing 
 PNR_CHECK  = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff run
 NETLIST    = $(SYN_HOME)/results/asap7/chf_top_layout/base/1_2_yosys.v
 
-.PHONY: synth synth-unit pnr netlist netlist-check flow-check
+.PHONY: synth synth-unit pnr pnr-report netlist netlist-check flow-check
 
 flow-check:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "syn: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
@@ -153,22 +162,25 @@ synth-unit: flow-check
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=$(UNIT) CHF_BUILD=$(BUILD) synth
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=$(UNIT) CHF_BUILD=$(BUILD) $(SYN_TIMING)
 
-# The layout build is over the flow's 40,000 cells for one block, so every
-# unit is laid out on its own. UNIT=<unit> lays out one unit.
+# UNIT=<module> lays out one module of the list, or any module of the core
+# as its own top. Without UNIT every module of the list is laid out in turn.
 ifeq ($(UNIT),)
 pnr: flow-check
 	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	for module in $(PNR_MODULES); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$$module || failed="$$failed $$module"; \
 	done; \
-	python3 scripts/pnr_report.py $(SYN_HOME) $(PNR_UNITS) --out $(SYN_HOME)/pnr_units.txt || exit 1; \
+	$(MAKE) --no-print-directory pnr-report || exit 1; \
 	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
 else
 pnr: flow-check
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk UNIT=$(UNIT) finish
 	$(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk UNIT=$(UNIT) $(PNR_CHECK)
-	python3 scripts/pnr_report.py $(SYN_HOME) $(UNIT)
+	python3 scripts/pnr_report.py $(SYN_HOME) $(UNIT):$(or $(call PNR_UNIT_OF,$(UNIT)),$(UNIT))
 endif
+
+pnr-report:
+	python3 scripts/pnr_report.py $(SYN_HOME) $(PNR_COVER) --out $(SYN_HOME)/pnr_modules.txt
 
 # Whole layout build with the unit hierarchy kept, timed per unit
 NETLIST_FLOW = $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/unit/config.mk UNIT=chf_top \
