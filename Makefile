@@ -135,9 +135,21 @@ PNR_UNITS := chf_regs chf_mem chf_cone chf_xform chf_box chf_fold chf_epoch \
 
 # Layout modules as module:unit, smallest first. A unit above 40,000 cells
 # is laid out as its sub-modules, a repeated lane once.
-PNR_COVER := chf_regs:chf_regs \
+PNR_COVER := chf_rayq_admit:chf_rayq \
+             chf_rayq_jobs:chf_rayq \
+             chf_regs:chf_regs \
              chf_mem:chf_mem \
+             chf_result_records:chf_result \
              chf_trilin_lane:chf_trilin \
+             chf_box_lane:chf_box \
+             chf_box_floor:chf_box \
+             chf_box_fifo:chf_box \
+             chf_box_tables:chf_box \
+             chf_rayq_sched:chf_rayq \
+             chf_result_results:chf_result \
+             chf_rayq_prefetch:chf_rayq \
+             chf_cone:chf_cone \
+             chf_xform:chf_xform \
              chf_fold:chf_fold
 PNR_MODULES = $(foreach pair,$(PNR_COVER),$(firstword $(subst :, ,$(pair))))
 PNR_UNIT_OF = $(lastword $(subst :, ,$(filter $(1):%,$(PNR_COVER))))

@@ -12,6 +12,12 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
 # one module keep apart.
 UNIT ?=
 
+CHF_MODULE_chf_box_fifo       = chf_box_pass_fifo
+CHF_PARAMS_chf_box_fifo       = DEPTH 32 SECOND_FLOOR 1
+CHF_MODULE_chf_box_tables     = chf_epoch_tables
+CHF_PARAMS_chf_box_tables     = PORTS 8 LATENCY 2
+CHF_MODULE_chf_box_floor      = chf_min2_tree
+CHF_PARAMS_chf_box_floor      = N 8 WIDTH 32 SECOND 1
 CHF_MODULE_chf_result_records = chf_ram_1r1w
 CHF_PARAMS_chf_result_records = DEPTH 64 WIDTH 36
 CHF_MODULE_chf_result_results = chf_ram_1r1w
@@ -20,7 +26,7 @@ CHF_PARAMS_chf_result_results = DEPTH 64 WIDTH 64
 export DESIGN_NAME        = $(or $(CHF_MODULE_$(UNIT)),$(UNIT),chf_top)
 export DESIGN_NICKNAME    = $(or $(UNIT),chf_top)_layout
 export VERILOG_TOP_PARAMS = $(CHF_PARAMS_$(UNIT))
-export FLOW_VARIANT    = pnr
+export FLOW_VARIANT       = pnr
 
 # ============================================================================
 # Corners
