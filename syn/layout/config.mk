@@ -47,14 +47,18 @@ export HOLD_SLACK_MARGIN = 20
 CHF_UTILIZATION = 35
 CHF_MARGIN      = 2
 CHF_PIN_PITCH   = 0.048
-CHF_PIN_TRACKS  = 6
+CHF_PIN_TRACKS  = 4
 
-export CORE_ASPECT_RATIO = 1
-export PLACE_DENSITY     = 0.55
-export MACRO_PLACE_HALO  = 2 2
+export CORE_ASPECT_RATIO      = 1
+export MACRO_PLACE_HALO       = 2 2
+
+# A die sized by its pins is mostly empty. The density target follows the
+# utilization so that the cells spread out towards the pins. With a fixed
+# target of 0.55, chf_mem reached 14 GB in its first detailed routing pass.
+export PLACE_DENSITY_LB_ADDON = 0.20
 
 # The die side is the larger of the side that the utilization gives and the
-# side whose edges hold every port bit six tracks apart. Every flow step
+# side whose edges hold every port bit four tracks apart. Every flow step
 # reads this file again, so the floorplan step finds the synthesis figures.
 CHF_STAT  = $(WORK_HOME)/reports/$(PLATFORM)/$(DESIGN_NICKNAME)/$(FLOW_VARIANT)/synth_stat.txt
 CHF_FLOOR := $(shell $(CHF_SYN)/floorplan.py $(CHF_STAT) $(DESIGN_NAME) \
@@ -73,7 +77,7 @@ endif
 # ============================================================================
 
 # Pins go on all four edges, M4 on one pair and M5 on the other, at least
-# four tracks apart so that the edge keeps free tracks between them.
+# three tracks apart so that the edge keeps free tracks between them.
 export IO_PLACER_H     = M4
 export IO_PLACER_V     = M5
-export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
