@@ -130,11 +130,11 @@ SYN_CORES := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
 UNIT      ?=
 
 # Units of the layout build, smallest first
-PNR_UNITS := chf_regs chf_mem chf_cone chf_xform chf_box chf_fold chf_epoch \
-             chf_result chf_rayq chf_trilin chf_bcache
+PNR_UNITS := chf_regs chf_mem chf_fold chf_rayq chf_result chf_epoch \
+             chf_trilin chf_box chf_cone chf_xform chf_bcache
 
-# Layout modules as module:unit, smallest first. A unit above 40,000 cells
-# is laid out as its sub-modules, a repeated lane once.
+# Layout modules as module:unit, in the order they are run. A unit above
+# 40,000 cells is laid out as its sub-modules, a repeated lane once.
 PNR_COVER := chf_rayq_admit:chf_rayq \
              chf_rayq_jobs:chf_rayq \
              chf_regs:chf_regs \
@@ -148,8 +148,7 @@ PNR_COVER := chf_rayq_admit:chf_rayq \
              chf_rayq_sched:chf_rayq \
              chf_result_results:chf_result \
              chf_rayq_prefetch:chf_rayq \
-             chf_cone:chf_cone \
-             chf_xform:chf_xform \
+             chf_xform_lane:chf_xform \
              chf_fold:chf_fold
 PNR_MODULES = $(foreach pair,$(PNR_COVER),$(firstword $(subst :, ,$(pair))))
 PNR_UNIT_OF = $(lastword $(subst :, ,$(filter $(1):%,$(PNR_COVER))))
