@@ -149,6 +149,10 @@ PNR_COVER := chf_rayq_admit:chf_rayq \
              chf_result_results:chf_result \
              chf_rayq_prefetch:chf_rayq \
              chf_xform_lane:chf_xform \
+             chf_cone_seed:chf_cone \
+             chf_cone_quotient:chf_cone \
+             chf_cone_recip:chf_cone \
+             chf_cone_sqrt:chf_cone \
              chf_fold:chf_fold
 PNR_MODULES = $(foreach pair,$(PNR_COVER),$(firstword $(subst :, ,$(pair))))
 PNR_UNIT_OF = $(lastword $(subst :, ,$(filter $(1):%,$(PNR_COVER))))
