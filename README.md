@@ -122,7 +122,8 @@ on the present RTL and scenes, and a missed target fails its test.
 | Full-size design (full build, 256 rays, 64 KB), 2.5 ns, ASAP7 slow corner, after synthesis, hierarchy kept, default memory limit | not negative | +228 ps worst setup slack, 800,063 cells, 194,024 µm², 193 macros, on the tree before the staging bank, waiter and scheduler changes | `make synth` |
 | Layout build, after synthesis with the unit hierarchy | none | 662,041 cells, 141,406 µm² | `make netlist-check` |
 | Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset | `make netlist-check` |
-| chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass) | `make pnr UNIT=chf_fold` |
+| chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass), with the 1,350 port bits it had before the parameter views | `make pnr UNIT=chf_fold` |
+| chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
 `.ci/run` passed on a clean clone with an empty HOME on an eight-core
 machine, in 1,778 s of wall time and 8,486 s of CPU time. The following
@@ -144,6 +145,37 @@ is set by the CPU time, about 75 minutes. `make perf` and `make model` are
 not part of CI. The Murphi models pass
 `make model` in 548 seconds with two threads, and the run with the
 design's turn rule fails its bounded-wait check as required.
+
+### Layout
+
+The layout build goes through `make pnr` one module at a time, from
+`syn/layout/config.mk` and `syn/constraints.sdc`. The die is square, and its
+side is the larger of the side at 35% utilization and the side whose edges
+hold every port bit four tracks apart (`syn/floorplan.py`, from the
+module's synthesis report). Pins are placed on all four edges, on M4 and
+M5. A unit above 40,000 cells is laid out as its sub-modules, a repeated
+lane once, and `make pnr UNIT=<module>` lays out one module. `make
+pnr-report` prints one row per module and fails on any missing figure. The
+following table gives the modules that cover each unit, with the cell count
+of the layout build after synthesis (`make synth-unit BUILD=layout`).
+
+| Unit | Cells | Laid out as |
+| --- | --- | --- |
+| chf_regs | 7,983 | chf_regs |
+| chf_mem | 10,722 | chf_mem |
+| chf_fold | 17,145 | chf_fold |
+| chf_rayq | 46,063 | chf_rayq_admit (2,430), chf_rayq_jobs, chf_rayq_sched, chf_rayq_prefetch |
+| chf_result | 47,570 | chf_result_records (12,115), chf_result_results (21,387) |
+| chf_epoch | 50,460 | not covered |
+| chf_trilin | 56,293 | chf_trilin_lane (13,608) |
+| chf_box | 69,736 | chf_box_lane, chf_box_floor, chf_box_fifo, chf_box_tables |
+| chf_cone | 96,203 | chf_cone_seed, chf_cone_quotient, chf_cone_recip, chf_cone_sqrt |
+| chf_xform | 139,043 | chf_xform_lane |
+| chf_bcache | not synthesized | not covered |
+
+The cell counts were taken before the reserve slots, the completion table
+and the parameter views, apart from chf_fold's. No module has completed
+`make pnr` (known issues).
 
 ## Known issues
 
@@ -231,18 +263,21 @@ Each line is a missed target, a check not yet run, or a known weakness.
   before the final merge. chf_box and chf_xform were not rerun after their
   lane-table stages moved into chf_epoch_tables, nor chf_cone after the
   reciprocal's side-bands moved into chf_delay_masked.
-- `make pnr` has not completed for any unit, after two attempts on
-  chf_fold. The layout build is laid out unit by unit because it is far
-  above 40,000 cells. Both attempts reached global route with +759.5 ps of
-  worst setup slack at the slow corner and no hold violation, and both were
-  still in detailed routing with about 2,400 violations when stopped, after
-  more than two hours on a loaded machine. The likeliest cause is the pin
-  density of chf_fold (1,318 port bits on a 99 µm die, 680 of them parameter
-  bits it never reads). A pin script that moves unread inputs off the
-  loaded edges was tried on the placement step only and is not in the flow.
-  chf_result (47,570 cells) and chf_trilin (56,293 cells) are above 40,000
-  cells on their own. Each unit port has a 500 ps delay, so paths between
-  units are timed only by `make synth`.
+- `make pnr` has not completed for any module. chf_fold failed detailed
+  routing twice with the 1,350 port bits it had before the parameter views
+  (about 2,400 violations after more than two hours), and was not run again
+  after its port count fell to 670. With the present floorplan (die from the
+  pin count, pins four tracks apart, density from the utilization),
+  chf_rayq_admit reached detailed routing with +1,032 ps worst setup and
+  +23.6 ps worst hold slack after global route, and chf_trilin_lane with
+  +671 ps and +26.1 ps. Neither had finished. With the earlier floorplan
+  (fixed density 0.55, pins six tracks apart), chf_mem reached 14.5 GB in
+  its first detailed routing pass after 85 minutes and was stopped. chf_epoch
+  keeps its cells in its own module, chf_result's own logic, chf_cone's
+  multipliers and chf_xform's tables take type parameters that the flow
+  cannot set on a top, and chf_bcache was not synthesized for the layout
+  build, so these parts are not covered by any module. Each unit port has a
+  500 ps delay, so paths between units are timed only by `make synth`.
 - No release is made, because a release passes `make pnr` and a top-level
   test on the synthesized netlist, and neither has passed.
 - `make netlist-check` passes its Icarus reset check but not its top-level
