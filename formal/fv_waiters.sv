@@ -35,7 +35,9 @@ module fv_waiters
     input logic [       1:0][SET_W-1:0] block_set_i,
     input logic                         reserve_i,
     input logic                         slot_free_valid_i,
-    input logic [ RAY_W-1:0]            slot_free_i
+    input logic [ RAY_W-1:0]            slot_free_i,
+    input logic                         ray_done_valid_i,
+    input logic [ RAY_W-1:0]            ray_done_i
 );
 
   localparam int unsigned BRICK = 0;
@@ -141,6 +143,8 @@ module fv_waiters
       .reserve_i        (reserve_i),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i),
+      .ray_done_valid_i (ray_done_valid_i),
+      .ray_done_i       (ray_done_i),
       .full_waiting_o   (),
       .pick_valid_o     (pick_valid),
       .pick_o           (),
@@ -220,6 +224,7 @@ module fv_waiters
     // Slot numbers of the build
     for (int c = 0; c < 2; c++) assume (ray_i[c] < RAY_W'(RAYS));
     assume (slot_free_i < RAY_W'(RAYS));
+    assume (ray_done_i < RAY_W'(RAYS));
     if (rst_ni) begin
       for (int m = 0; m < MSHRS; m++) begin
         assume (!fill_i[m] || state_q[m] == MSHR_LIVE);
@@ -256,6 +261,10 @@ module fv_waiters
       assume (!(alloc_i[IND] || merge_i[IND] || direct_i[IND] || join_i[IND] || block_i[IND]) ||
               issue_i || ahead_q[ray_i[IND]]);
       assume (!(slot_free_valid_i && brick_pass_i && slot_free_i == ray_i[BRICK]));
+
+      // An error finishes a ray at the output stage, after its last pass
+      // left the brick stage and before it could issue again
+      assume (!ray_done_valid_i || (flight_q[ray_done_i] && !ahead_q[ray_done_i]));
 
       // A ray has one pass group in flight, so no ray is at both stages
       assume (!(brick_pass_i && ray_i[IND] == ray_i[BRICK] &&

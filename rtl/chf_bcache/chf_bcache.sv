@@ -208,11 +208,15 @@ module chf_bcache
   logic             ray_pass_bank;
   logic [RAY_W-1:0] ray_read;
   logic [RAY_W-1:0] ray_bank;
+  logic [RAY_W-1:0] ray_out;
+  logic [LANES-1:0] out_error;
+  logic             ray_done_valid;
 
   assign ray_pass_read = valid_read && carry_read.side.kind != PASS_TOKEN;
   assign ray_pass_bank = valid_bank && carry_bank.side.kind != PASS_TOKEN;
   assign ray_read      = carry_read.side.slot[RAY_W-1:0];
   assign ray_bank      = carry_bank.side.slot[RAY_W-1:0];
+  assign ray_out       = carry_out.side.slot[RAY_W-1:0];
 
   // ==========================================================================
   // Shared state
@@ -472,6 +476,15 @@ module chf_bcache
       .tag_key_o          (brick_tag_key)
   );
 
+  // A lane that leaves with an error finishes its ray at the end of the group.
+  // The brick stage keeps its error bits, so the output stage is the first
+  // place where they are seen.
+  for (genvar l = 0; l < LANES; l++) begin : g_out_error
+    assign out_error[l] = carry_out.lane[l].valid && status_out[l].state == STATE_ERROR;
+  end
+
+  assign ray_done_valid = valid_out && carry_out.side.kind != PASS_TOKEN && out_error != '0;
+
   // A reservation not used by the group that it armed is released at the end
   assign group_end = ray_pass_bank && carry_bank.side.group_last;
 
@@ -591,6 +604,8 @@ module chf_bcache
       .reserve_i        (reserve),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i[RAY_W-1:0]),
+      .ray_done_valid_i (ray_done_valid),
+      .ray_done_i       (ray_out),
       .full_waiting_o   (full_waiting),
       .pick_valid_o     (pick_valid),
       .pick_o           (pick),

@@ -42,6 +42,8 @@ module chf_bcache_waiters
     input  logic                         reserve_i,
     input  logic                         slot_free_valid_i,
     input  logic [ RAY_W-1:0]            slot_free_i,
+    input  logic                         ray_done_valid_i,
+    input  logic [ RAY_W-1:0]            ray_done_i,
     output logic                         full_waiting_o,
     output logic                         pick_valid_o,
     output logic [ RAY_W-1:0]            pick_o,
@@ -72,6 +74,7 @@ module chf_bcache_waiters
   logic [  RAYS-1:0]                          full_q;
   logic [  RAYS-1:0]                          way_q;
   logic [  RAYS-1:0]                          freed;
+  logic [  RAYS-1:0]                          finished;
   logic [  RAYS-1:0]                          wake;
   logic [ RAY_W-1:0]                          owner_q;
   logic                                       owner_full_q;
@@ -323,6 +326,7 @@ module chf_bcache_waiters
   // that waits on a full file takes the next reservation ahead of the
   // round-robin, and the pointer stays where it was.
   logic [RAY_W-1:0] pointer_q;
+  logic             pick_gone;
   logic [RAY_W-1:0] pick_q;
   logic             pick_any_q;
   logic [RAY_W-1:0] pick;
@@ -368,9 +372,16 @@ module chf_bcache_waiters
     end
   end
 
+  // A pick made before its ray issued a finish, or before the owner was
+  // finished by an error, is dropped in that cycle, because that ray issues
+  // no further pass
+  assign pick_gone = (issue_i && finish_i && ray_i[IND] == pick_q) || finished[pick_q];
+
   assign full_waiting_o = full_q != '0 || owner_full_q;
-  assign pick_o         = pick_q;
-  assign pick_valid_o   = !freed[pick_q] && (owner_full_q || (pick_any_q && full_q[pick_q]));
+  assign pick_o = pick_q;
+
+  assign pick_valid_o = !freed[pick_q] && !pick_gone &&
+      (owner_full_q || (pick_any_q && full_q[pick_q]));
 
   // ==========================================================================
   // Way owner
@@ -393,6 +404,8 @@ module chf_bcache_waiters
   logic             owner_waited_q;
   logic             owner_took_q;
   logic             owner_vacant_q;
+  logic             owner_done_q;
+  logic             owner_done;
   logic             way_pick_fresh_q;
   logic [RAY_W-1:0] way_pointer_q;
   logic [RAY_W-1:0] way_pick_q;
@@ -447,7 +460,7 @@ module chf_bcache_waiters
   // A pick registered before the last pointer move is not used, so picks keep
   // round-robin order when a new owner's slot is freed at once
   assign way_pick_valid = way_pick_any_q && way_pick_fresh_q && way_q[way_pick_q] &&
-      !freed[way_pick_q];
+      !freed[way_pick_q] && !finished[way_pick_q];
 
   // A block or a full file keeps the turn in either cache. Any indirection
   // wait keeps it too, because the group's brick lanes behind that entry were
@@ -469,7 +482,15 @@ module chf_bcache_waiters
   assign owner_issue = owner_valid_q && issue_i && ray_i[IND] == owner_q;
   assign owner_group_end = owner_valid_q && brick_pass_i && brick_last_i &&
       ray_i[BRICK] == owner_q && owner_armed_q;
-  assign turn_end = owner_valid_q && ((slot_free_valid_i && slot_free_i == owner_q) ||
+
+  // A pass that finishes the owner by an error drops its claim at once and
+  // ends the turn one cycle later, which keeps the lane compare of the pass
+  // off the hold path
+  assign owner_done = owner_valid_q && ray_done_valid_i && ray_done_i == owner_q;
+  assign finished = owner_done ? RAYS'(1) << owner_q : '0;
+
+  assign turn_end = owner_valid_q && (owner_done_q ||
+      (slot_free_valid_i && slot_free_i == owner_q) ||
       (owner_group_end && (owner_took_q || owner_take[BRICK] ||
        (!owner_waited_q && !owner_wait[BRICK]))));
   assign owner_open = !owner_valid_q || turn_end;
@@ -484,13 +505,15 @@ module chf_bcache_waiters
   // path. Only an indirection pass of another ray meets the hold in that
   // cycle, and it can take a way of a held indirection set only when every
   // indirection lane of the owner's group hit, so the owner needs none.
-  assign turn_ending = owner_valid_q && ((slot_free_valid_i && slot_free_i == owner_q) ||
+  assign turn_ending = owner_valid_q && (owner_done_q ||
+      (slot_free_valid_i && slot_free_i == owner_q) ||
       (owner_group_end && (owner_took_q || !owner_waited_q)));
 
   // An owner that meets a full file waits for the next free MSHR ahead of
   // every other full-file waiter, and keeps that claim through its own
-  // issues until it is granted a reservation. A finish pass gives the claim
-  // up, so an aborted owner whose result is held takes no MSHR.
+  // issues until it is granted a reservation. A finish pass, or a pass that
+  // finishes the owner by an error, gives the claim up, so an owner whose
+  // result is held takes no MSHR.
   assign owner_next = owner_pick ? way_pick_q : owner_claim ? ray_i[claim_ind] : owner_q;
   assign owner_reserved = reserve_i && pick_q == owner_next;
 
@@ -498,7 +521,7 @@ module chf_bcache_waiters
     if (owner_pick) owner_full_set = pick_issue && join_i[IND];
     else if (owner_open) owner_full_set = 1'b0;
     else owner_full_set = (owner_full_q && !(owner_issue && finish_i)) || owner_join != '0;
-    owner_full_d = owner_full_set && !owner_reserved;
+    owner_full_d = owner_full_set && !owner_reserved && !owner_done;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -512,6 +535,7 @@ module chf_bcache_waiters
       owner_waited_q   <= 1'b0;
       owner_took_q     <= 1'b0;
       owner_vacant_q   <= 1'b0;
+      owner_done_q     <= 1'b0;
       owner_full_q     <= 1'b0;
       way_pointer_q    <= '0;
       way_pick_q       <= '0;
@@ -522,6 +546,7 @@ module chf_bcache_waiters
       way_pick_any_q   <= way_found_any;
       way_pick_fresh_q <= !owner_pick;
       owner_full_q     <= owner_full_d;
+      owner_done_q     <= owner_done && !owner_open;
 
       // A turn that ends on a stale pick leaves the owner vacant until a
       // pick lands, so a way given back meanwhile does not wake the mask
@@ -652,7 +677,8 @@ module chf_bcache_waiters
   logic [RAYS-1:0] way_d;
 
   // A new pass group leaves the full-file and way masks, and rejoins if it
-  // still finds the file full or its set held
+  // still finds the file full or its set held. An owner finished by an error
+  // leaves both for good.
   always_comb begin
     full_d = full_q;
     if (issue_i) full_d[ray_i[IND]] = 1'b0;
@@ -660,14 +686,14 @@ module chf_bcache_waiters
       if (join_i[c]) full_d[ray_i[c]] = 1'b1;
     end
     if (reserve_i) full_d[pick_q] = 1'b0;
-    full_d &= ~freed;
+    full_d &= ~freed & ~finished;
 
     way_d = way_q & ~way_woken;
     if (issue_i) way_d[ray_i[IND]] = 1'b0;
     for (int unsigned c = 0; c < CACHES; c++) begin
       if (block_i[c] && !block_wake[c]) way_d[ray_i[c]] = 1'b1;
     end
-    way_d &= ~freed;
+    way_d &= ~freed & ~finished;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -693,7 +719,7 @@ module chf_bcache_waiters
 
 `ifndef SYNTHESIS
   // Every ray that joined a mask or took a record keeps one until it is
-  // woken, its slot is freed or it issues a new pass group
+  // woken, finished or freed, or issues a new pass group
   logic [RAYS-1:0] joined_q;
   logic [RAYS-1:0] joined;
   logic [RAYS-1:0] issued;
@@ -714,7 +740,7 @@ module chf_bcache_waiters
     if (!rst_ni) begin
       joined_q <= '0;
     end else begin
-      joined_q <= ((joined_q & ~issued) | joined) & ~wake & ~freed;
+      joined_q <= ((joined_q & ~issued) | joined) & ~wake & ~freed & ~finished;
     end
   end
 
@@ -757,6 +783,15 @@ module chf_bcache_waiters
   a_reserve_waiter :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_i |-> pick_valid_o)
   else $error("chf_bcache_waiters reservation without a valid pick");
+
+  a_reserve_not_gone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_i |-> !pick_gone)
+  else $error("chf_bcache_waiters reservation for a ray with no further pass");
+
+  a_done_owner_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owner_done_q |-> !owner_full_q && !hold_valid_o)
+  else $error("chf_bcache_waiters finished owner kept its claim or its hold");
 
   a_one_allocation :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_i[0] && alloc_i[1]))
@@ -822,9 +857,10 @@ module chf_bcache_waiters
 `endif
 
 `ifdef CHF_WAITERS_PROPERTIES
-  // Rays that entered a mask or took a record and have not been woken, freed
-  // or reissued. A wake-up after the issue of a pass group sets the ray's
-  // flag in the scheduler, so a later wait of that group is owed nothing.
+  // Rays that entered a mask or took a record and have not been woken,
+  // finished, freed or reissued. A wake-up after the issue of a pass group
+  // sets the ray's flag in the scheduler, so a later wait of that group is
+  // owed nothing.
   logic [RAYS-1:0] waiter_woken_q;
   logic [RAYS-1:0] waiter_joined_q;
   logic [RAYS-1:0] waiter_joined;
@@ -874,7 +910,7 @@ module chf_bcache_waiters
     end else begin
       waiter_woken_q <= (waiter_woken_q & ~waiter_issued) | wake;
       waiter_joined_q <= ((waiter_joined_q & ~waiter_issued) |
-          (waiter_joined & ~(waiter_woken_q & ~waiter_issued))) & ~wake & ~freed;
+          (waiter_joined & ~(waiter_woken_q & ~waiter_issued))) & ~wake & ~freed & ~finished;
       waiter_due_q <= waiter_due;
       waiter_owner_due_q <= !way_free_i || owner_vacant_q ? '0 :
           (owner_valid_q ? way_q & waiter_owner : way_q) & ~freed;
@@ -1034,6 +1070,12 @@ module chf_bcache_waiters
 
   f_claim_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !waiter_claim_held);
+
+  // A ray that issues a finish or is finished by an error is granted no
+  // reservation, and a finished owner keeps no claim or hold
+  f_reserve_gone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(reserve_i && pick_gone) && !(owner_done_q && (owner_full_q || hold_valid_o)));
 
 `ifndef CHF_FORMAL
   // Concurrent forms of the bounded wait for the simulation builds

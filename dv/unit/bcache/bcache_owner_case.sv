@@ -23,10 +23,15 @@ module bcache_owner_case
   //    that the hold blocks
   // 10: an owner whose group allocates for its indirection line and returns
   //    without meeting the owned set
+  // 11: an owner that waits on a full file and is finished by an error line
+  // 12: an owner that waits on a full file and issues a finish in the cycle
+  //    an MSHR frees
   localparam int STALE_PICK = 7;
   localparam int PICK_AT_ISSUE = 8;
   localparam int FULL_OWNER = 9;
   localparam int OTHER_LINE = 10;
+  localparam int ERROR_OWNER = 11;
+  localparam int FINISH_OWNER = 12;
 
   localparam int RAYS = int'(ray_slots(CFG));
   localparam int MSHRS = CFG.mshrs;
@@ -62,6 +67,7 @@ module bcache_owner_case
   logic [MSHR_W-1:0]            alloc_index;
   logic [       1:0][RAY_W-1:0] ray;
   logic                         issue;
+  logic                         finish;
   logic [       1:0]            join_full;
   logic                         brick_pass;
   logic                         brick_first;
@@ -72,6 +78,8 @@ module bcache_owner_case
   logic                         reserve;
   logic                         slot_free_valid;
   logic [ RAY_W-1:0]            slot_free;
+  logic                         finished_valid;
+  logic [ RAY_W-1:0]            finished_ray;
   logic                         full_waiting;
   logic                         pick_valid;
   logic [ RAY_W-1:0]            pick;
@@ -96,7 +104,7 @@ module bcache_owner_case
       .merge_target_i   ('0),
       .direct_i         ('0),
       .issue_i          (issue),
-      .finish_i         (1'b0),
+      .finish_i         (finish),
       .join_i           (join_full),
       .poison_i         ('0),
       .fill_i           ('0),
@@ -114,6 +122,8 @@ module bcache_owner_case
       .reserve_i        (reserve),
       .slot_free_valid_i(slot_free_valid),
       .slot_free_i      (slot_free),
+      .ray_done_valid_i (finished_valid),
+      .ray_done_i       (finished_ray),
       .full_waiting_o   (full_waiting),
       .pick_valid_o     (pick_valid),
       .pick_o           (pick),
@@ -156,6 +166,9 @@ module bcache_owner_case
   int           free_at     [int];
   bit           way_free_at [int];
   bit           ind_alloc_at[int];
+  int           done_at     [int];
+  bit           finish_at   [int];
+  bit           offer_at    [int];
 
   task automatic fail(string message);
     errors++;
@@ -230,6 +243,7 @@ module bcache_owner_case
   int turn_seen;
   bit wake_checked;
   bit turn_lost;
+  int offer_ray;
 
   initial begin
     errors = 0;
@@ -241,6 +255,7 @@ module bcache_owner_case
     turn_seen = -1;
     wake_checked = 1'b0;
     turn_lost = 1'b0;
+    offer_ray = -1;
     reserved = 1'b0;
     reserve_armed = 1'b0;
     reserve_ray = -1;
@@ -290,6 +305,24 @@ module bcache_owner_case
         way_free_at[40]  = 1'b1;
         group(RAY_A, 42, OUT_ALLOC);
       end
+      ERROR_OWNER, FINISH_OWNER: begin
+        // The owner claims the set, B parks in the way mask and C in the
+        // full-file mask, then the owner's next group finds the file full
+        group(RAY_A, 0, OUT_BLOCK);
+        group(RAY_B, 1, OUT_BLOCK);
+        group(RAY_C, 2, OUT_JOIN);
+        way_free_at[10] = 1'b1;
+        group(RAY_A, 12, OUT_JOIN);
+        if (CASE == ERROR_OWNER) begin
+          done_at[20]  = RAY_A;
+          offer_at[30] = 1'b1;
+        end else begin
+          group(RAY_A, 24, OUT_NONE);
+          finish_at[24] = 1'b1;
+          offer_at[24]  = 1'b1;
+          offer_at[25]  = 1'b1;
+        end
+      end
       default: begin
         for (int r = 0; r < FULL_RAYS; r++) ray_ready[FULL_Q0+r] = 1'b1;
         ray_ready[RAY_A] = 1'b1;
@@ -303,6 +336,7 @@ module bcache_owner_case
     alloc_index = '0;
     ray = '0;
     issue = 1'b0;
+    finish = 1'b0;
     join_full = '0;
     brick_pass = 1'b0;
     brick_first = 1'b0;
@@ -313,6 +347,8 @@ module bcache_owner_case
     reserve = 1'b0;
     slot_free_valid = 1'b0;
     slot_free = '0;
+    finished_valid = 1'b0;
+    finished_ray = '0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -339,6 +375,7 @@ module bcache_owner_case
       // Stage inputs of this cycle
       alloc = '0;
       issue = 1'b0;
+      finish = 1'b0;
       join_full = '0;
       brick_pass = 1'b0;
       brick_first = 1'b0;
@@ -349,7 +386,10 @@ module bcache_owner_case
       way_free = way_free_at.exists(cycle);
       slot_free_valid = free_at.exists(cycle);
       slot_free = slot_free_valid ? RAY_W'(free_at[cycle]) : '0;
+      finished_valid = done_at.exists(cycle);
+      finished_ray = finished_valid ? RAY_W'(done_at[cycle]) : '0;
       reserve = 1'b0;
+      offer_ray = -1;
 
       // Case 9 issue: one ready ray a cycle, lowest slot first
       if (CASE == FULL_OWNER) begin
@@ -370,6 +410,7 @@ module bcache_owner_case
 
       if (issue_at.exists(cycle)) begin
         issue = 1'b1;
+        finish = finish_at.exists(cycle);
         ray[IND] = RAY_W'(issue_at[cycle]);
         if (ind_alloc_at.exists(cycle)) begin
           alloc[IND]  = 1'b1;
@@ -446,6 +487,12 @@ module bcache_owner_case
         end
       end
 
+      // Cases 11 and 12: an MSHR frees and is reserved for the pick
+      if (offer_at.exists(cycle) && pick_valid) begin
+        reserve   = 1'b1;
+        offer_ray = int'(pick);
+      end
+
       #1;
 
       // Checks, on the state after the edge at the start of this cycle
@@ -518,6 +565,25 @@ module bcache_owner_case
             end
           end
         end
+        ERROR_OWNER, FINISH_OWNER: begin
+          if (cycle == 18 && !(u_waiters.owner_valid_q && int'(u_waiters.owner_q) == RAY_A &&
+                               u_waiters.owner_full_q && u_waiters.way_q[RAY_B] &&
+                               u_waiters.full_q[RAY_C])) begin
+            fail("setup: the owner does not wait on the full file with B and C parked");
+          end
+          if (offer_ray == RAY_A) fail("an MSHR was reserved for the owner after it finished");
+          if (offer_at.exists(cycle) && cycle != 24 && offer_ray != RAY_C) begin
+            fail($sformatf(
+                 "the freed MSHR went to ray %0d, not to the full-file waiter %0d", offer_ray, RAY_C
+                 ));
+          end
+          if (CASE == ERROR_OWNER && cycle == 21 &&
+              (u_waiters.owner_full_q || u_waiters.full_q[RAY_A] ||
+               (hold_valid && int'(hold_owner) == RAY_A))) begin
+            fail("the finished owner kept its claim, its full-file bit or its hold");
+          end
+          if (cycle > 10 && wake_valid && wake_mask[RAY_B] && picked_at < 0) picked_at = cycle;
+        end
         default: begin
           // The owner of the held set keeps it until it allocates there
           if (owner_was_valid && (!u_waiters.owner_valid_q || int'(u_waiters.owner_q) != owner_was) &&
@@ -549,6 +615,12 @@ module bcache_owner_case
       if (CASE == OTHER_LINE && cycle == 80) begin
         if (picked_at < 0 || picked_at > 60) begin
           fail($sformatf("the parked ray was not picked by cycle 60 (%0d)", picked_at));
+        end
+        break;
+      end
+      if ((CASE == ERROR_OWNER || CASE == FINISH_OWNER) && cycle == 50) begin
+        if (picked_at < 0 || picked_at > 40) begin
+          fail($sformatf("the parked ray was not picked by cycle 40 (%0d)", picked_at));
         end
         break;
       end
