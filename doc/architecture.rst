@@ -569,8 +569,10 @@ pin gives a way back and wakes the owner, which takes the next way given
 back in its set. A turn ends at the last pass of a group that the owner
 issued after it became owner, if that group allocated in the owned set or
 waited on nothing (every lane hit, or the pass was a finish), or when the
-owner's slot is freed. A group that blocks or finds the MSHR file full in
-either cache keeps the turn, and so does a group that waits in the
+owner's slot is freed. A group that leaves the cache with a lane error
+finishes its ray, so the turn of an owner also ends in the cycle after such
+a pass of it reaches the output stage. A group that blocks or finds the
+MSHR file full in either cache keeps the turn, and so does a group that waits in the
 indirection cache, because its brick lanes behind a missing entry were not
 looked up. A brick miss on another line does not keep the turn, so an owner
 whose lane of the owned set hit or merged gives it up. An owner whose lane
@@ -618,10 +620,16 @@ round-robin pointer does not move. The flag is kept through the owner's own
 issues, so an owner in flight is still reserved the next freed or released
 MSHR, and is woken by it or has its wake-up held over its return. The flag
 clears when that reservation is granted, when the owner issues a finish
-pass or when the turn ends, so an aborted owner whose result is held by
-write back-pressure takes no MSHR. A reserved ray
-blocked by the owner's hold releases its reservation at the end of its
-group, and the owner takes it. Without this rule the owner's turn ended on
+pass, when a pass of the owner leaves the output stage with a lane error or
+when the turn ends, so an owner whose result is held by write back-pressure
+takes no MSHR. A registered pick is not used in the cycle in which its ray
+issues a finish pass, or in which the owner leaves the output stage with a
+lane error, because that ray has no further pass. The flag and the pick are
+given up in that cycle, and the turn of an owner finished by an error ends
+one cycle later to keep the lane check off the hold path. An owner finished
+by an error also leaves the full-file and way masks. A reserved ray blocked
+by the owner's hold releases its reservation at the end of its group, and
+the owner takes it. Without this rule the owner's turn ended on
 the full file and the two rays could swap between the masks without bound.
 
 7.5 Banks
