@@ -589,16 +589,20 @@ another pass group. A woken merge waiter therefore finds its line at its next
 lookup, unless the line was invalidated, in which case it reads memory
 again. The owner of a set is woken whenever a way is given back, and every
 way is given back within a fill latency plus that pin time. A ray that stays
-in the way mask owns a set after at most RAYS turns of other rays, because a pick made without it can pass it once and every
-later pick moves the pointer nearer to it. Its own turn then lasts until a
-group of it allocates in the set or neither blocks nor meets a full file
-nor waits in the indirection cache. The owner needs a way
-and an MSHR. A way given back in its set stays free for it, because no
-other ray allocates there, and while it waits on a full file it is reserved
-the next MSHR that frees (section 7.4). The owner therefore allocates in
-the set within two of its pass groups after the first way given back there
-and the first MSHR freed after that, and each group that waits in the
-indirection cache adds at most one fill latency.
+in the way mask owns a set after at most as many turns of other rays as
+there are ray slots (260, 68 in the layout build and 10 in the formal
+build), because a pick made without it can pass it once and every later
+pick moves the pointer nearer to it. Its own turn then lasts until a group
+of it allocates in the set or neither blocks nor meets a full file nor
+waits in the indirection cache. The owner needs a way and an MSHR. A way
+given back in its set stays free for it, because no other ray allocates
+there, and while it waits on a full file it is reserved the next MSHR that
+frees (section 7.4). Note that this does not bound the owner's own turn.
+A group whose lane of the owned set replays behind a lane that allocated
+for a line of another set ends the turn with the way still free, so a way
+waiter can lose one turn per other candidate of its step, and the owner's
+indirection line is not pinned while it waits, so a reservation can be
+spent on it more than once (design review, O2 and O7).
 
 7.4 Full MSHR file
 ------------------

@@ -745,7 +745,9 @@ The following table gives the faults found.
        reserved for the same ray. No rule says which of the two it carries
        or releases
      - Medium
-     - None in this release
+     - None in this release. ``chf_bcache_mshr`` asserts that a ray holds
+       at most one reservation, so the case fails a simulation that
+       reaches it, and no directed case reaches it
      - Known issue
    * - O2
      - The owner's indirection line is not pinned while it waits flagged, so
@@ -761,15 +763,23 @@ The following table gives the faults found.
        reservation and turn last until its slot is freed at its result's
        write response
      - Medium
-     - None in this release
-     - Known issue
+     - A pass of the owner that leaves the output stage with a lane error
+       clears the owner's flag and mask bits and drops its pick, and the
+       turn ends one cycle later from a register, off the hold path (E1).
+       An MSHR already reserved for the owner between its bank and output
+       stages stays reserved until its slot is freed, and a full-file
+       waiter that is not the owner and is finished by an error stays in
+       the mask until its slot is freed (known issues)
+     - ``dv/unit/owner`` (case 11), ``make formal`` (waiters,
+       ``f_reserve_gone``)
    * - O4
      - A pick registered with the owner's flag set names the owner in the
        cycle its FINISH issues, so an MSHR freed in that cycle is reserved
        for a ray with no further pass until its result is acknowledged
      - Low
-     - None in this release
-     - Known issue
+     - A registered pick is not used in the cycle in which its ray issues a
+       finish pass
+     - ``dv/unit/owner`` (case 12), ``make formal`` (waiters)
    * - O5
      - The two-group bound of the design document counts from events that
        can come before the owner's set is known, so the wait is set by later

@@ -208,11 +208,12 @@ Each line is a missed target, a check not yet run, or a known weakness.
   can lose one turn per other candidate of its step (G2, O7), and the
   owner's indirection line is not pinned while it waits, so its
   reservation can be spent there repeatedly (O2). Two reservations can be
-  granted to one ray (O1), an owner finished by an error line keeps its
-  flag and reservation until its slot is freed (O3), and a pick registered
-  in the cycle of the owner's FINISH can reserve an MSHR for it (O4). The
-  bound of two owner groups in the design document counts from events that
-  can come too early (O5). The Murphi message model has one set (G3).
+  granted to one ray (O1, asserted in chf_bcache_mshr but not reached by a
+  directed case). An owner finished by an error line leaves the masks at
+  its output stage (O3, `dv/unit/owner` case 11), but an MSHR reserved for
+  it between its bank and output stages, and the full-file bit of any other
+  waiter finished by an error, stay until the slot is freed. The Murphi
+  message model has one set (G3).
 - The set hold (`hold_valid_o` of chf_bcache_waiters) is combinational from
   the slot-free input and the brick-stage compare into the MSHR grant path
   (design review, E1). The waiters alone meet 2.5 ns with +958 ps on that
