@@ -785,8 +785,9 @@ The following table gives the faults found.
        can come before the owner's set is known, so the wait is set by later
        events than the ones named
      - Low
-     - None in this release
-     - Known issue
+     - The design document no longer gives the two-group bound and states
+       the limits of the owner's turn (section 7.3)
+     - Reading
    * - O6
      - The way-mask bound was given as RAYS turns, while the mask covers
        every ray slot, the reserved ones included
