@@ -437,12 +437,15 @@ full build, that some result differs and that some ray ends in SHADOW only
 under the two-floor rule. In the stripped build no result may differ.
 
 The unit bench ``dv/unit/owner`` drives chf_bcache_waiters at its ports
-(case 9 of ``bcache_owner_case``): an owner whose pass group finds the MSHR
-file full, against a reserved ray that the owner's hold blocks. It fails
-when the owner loses its turn on the held set before it allocates there,
-which the present design does (design review, C4), and it is listed in
-``dv/known_failures.list``. Cases 7 and 8 of the same module run in the
-cache bench and check the stale pick of C5 and the pick at issue of C6.
+with four cases of ``bcache_owner_case``. Case 9 has an owner whose pass
+group finds the MSHR file full, against a reserved ray that the owner's hold
+blocks, and fails when the owner loses its turn before it allocates in the
+held set (design review, C4). Case 10 has the owner allocate for its
+indirection line, which must keep its turn (G2). Case 11 finishes a flagged
+owner with an error line, which must clear its flag and end its turn (O3),
+and case 12 issues the owner's FINISH in the cycle an MSHR frees, which
+must not be reserved for it (O4). Cases 7 and 8 of the same module run in
+the cache bench and check the stale pick of C5 and the pick at issue of C6.
 
 3.6 Scene-change stress
 -----------------------
@@ -908,9 +911,8 @@ Section 11 gives the coverage status.
 
 The tests of sections 3.5 and 3.6 pass on both builds in ``make test``,
 among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
-``retire_order``, ``commit_full`` and every seed of ``stress``. The one
-known failure is the unit bench ``dv/unit/owner`` (section 3.5), which
-fails on the turn end of design review row C4.
+``retire_order``, ``commit_full`` and every seed of ``stress``, and the
+owner bench of section 3.5 passes on the full and the layout build.
 
 10 Formal proofs
 ================
