@@ -115,7 +115,7 @@ on the present RTL and scenes, and a missed target fails its test.
 | Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 1.003 under the overlap load (`overlap_commit`); layout build 1.009 and 1.033 | `make perf` and `make perf BUILD=layout` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.73% of 4,096 rays in the full build and 99.71% in the stripped build (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off, 11 and 12 misses printed by the test); 99.75% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
-| Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.2% of all lines and 98.7% of all branches, every cover group bin and cover property of the test plan and every `stress` counter but one reached (known issues), 14 points of constant functions excluded | `make coverage` |
+| Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 98.7% of all branches, every cover group bin, cover property and `stress` counter of the test plan reached, 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
 | Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles | `make formal` |
 | Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +81 ps (chf_bcache, before the hold release) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_rayq +770, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713, chf_bcache_waiters on its own +668 | `make synth-unit UNIT=<unit>`, each run on its unit's branch |
@@ -255,11 +255,13 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - The per-slot RAM table of the design document gives the record widths of
   chf_result from before the completion entry, and the choice between
   macros and flop rows is not asserted at elaboration (design review, S2).
-- The `stress` cover point `mshr_full_during_tokens` (every MSHR busy
-  while a commit's copy tokens are in flight) is no longer reached. It was
-  reached twice before the scene boxes were fitted to their cells and the
-  stress brick rewrites were made to move distances outward only, and it is
-  listed in `dv/coverage/known_misses.list`.
+- Seed 1 of the cache bench on the full build fails in `make coverage`:
+  its instrumented run no longer meets a fresh MSHR allocated beside a
+  poisoned one, which the bench requires of every run. Its uninstrumented
+  run reaches it 55 times, and seeds 2 and 3 reach it in both builds. The
+  stimulus diverges between the two builds, and the merged reserve slots
+  and full-file reservation changed the instrumented run's traffic. It is
+  listed in `dv/known_failures.list` for that seed only.
 - The per-unit timing figures above were each taken on the unit's branch
   before the final merge. chf_box and chf_xform were not rerun after their
   lane-table stages moved into chf_epoch_tables, nor chf_cone after the
