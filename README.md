@@ -174,8 +174,16 @@ of the layout build after synthesis (`make synth-unit BUILD=layout`).
 | chf_bcache | not synthesized | not covered |
 
 The cell counts were taken before the reserve slots, the completion table
-and the parameter views, apart from chf_fold's. No module has completed
-`make pnr` (known issues).
+and the parameter views, apart from chf_fold's. The following table gives
+every module that has completed `make pnr UNIT=<module>`, with the
+figures of `make pnr-report`. chf_rayq_admit was laid out from the RTL
+before the reserve slots, the completion table and its parameter view.
+
+| Module | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| chf_rayq_admit | chf_rayq | 3,454 | 453.0 µm² | +1,086.8 ps | +59.8 ps | +1,311.7 ps | +25.4 ps | 0 | 0 |
+
+Every other module is a known issue.
 
 ## Known issues
 
@@ -266,14 +274,15 @@ Each line is a missed target, a check not yet run, or a known weakness.
   before the final merge. chf_box and chf_xform were not rerun after their
   lane-table stages moved into chf_epoch_tables, nor chf_cone after the
   reciprocal's side-bands moved into chf_delay_masked.
-- `make pnr` has not completed for any module. chf_fold failed detailed
+- `make pnr` has completed for one module only, chf_rayq_admit, on the RTL
+  before this release's changes to it. chf_fold failed detailed
   routing twice with the 1,350 port bits it had before the parameter views
   (about 2,400 violations after more than two hours), and was not run again
   after its port count fell to 670. With the present floorplan (die from the
   pin count, pins four tracks apart, density from the utilization),
-  chf_rayq_admit reached detailed routing with +1,032 ps worst setup and
-  +23.6 ps worst hold slack after global route, and chf_trilin_lane with
-  +671 ps and +26.1 ps. Neither had finished. With the earlier floorplan
+  chf_trilin_lane reached detailed routing with +671 ps worst setup and
+  +26.1 ps worst hold slack after global route, and was stopped with 2,265
+  violations after the first pass of its second attempt. With the earlier floorplan
   (fixed density 0.55, pins six tracks apart), chf_mem reached 14.5 GB in
   its first detailed routing pass after 85 minutes and was stopped. chf_epoch
   keeps its cells in its own module, chf_result's own logic, chf_cone's
