@@ -142,9 +142,10 @@ On two cores the same CPU time needs at least 71 minutes. The longest
 single tasks are the eqy proof of M29 (355 CPU-seconds) and the
 instrumented top-level builds (about 500 each), so the two-core wall time
 is set by the CPU time, about 75 minutes. `make perf` and `make model` are
-not part of CI. The Murphi models pass
-`make model` in 548 seconds with two threads, and the run with the
-design's turn rule fails its bounded-wait check as required.
+not part of CI. The Murphi models pass `make model` in about 300 seconds
+with the owner's full-file reservation (rule 27), and the run with the
+earlier turn rule fails as required. They were run on the reservation's
+branch, not on the merged tree.
 
 ### Layout
 
