@@ -125,19 +125,27 @@ on the present RTL and scenes, and a missed target fails its test.
 | chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass), with the 1,350 port bits it had before the parameter views | `make pnr UNIT=chf_fold` |
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
-`.ci/run` passed on a clean clone with an empty HOME on an eight-core
-machine, in 1,778 s of wall time and 8,486 s of CPU time. The following
-table gives each step.
+The last whole run of `.ci/run` on a clean clone with an empty HOME, on
+an eight-core machine running other builds, stopped at `make coverage` on
+seed 2 of the cache bench, which is now listed as a known failure (known
+issues). Its steps and the formal proofs that followed on the same clone
+took the times below. The mutant step was not run to its end on the final
+tree. On the tree before the owner's error finish and chf_rayq's parameter
+view, 26 of the 30 mutants were killed or proved equivalent and M26 could
+not be built, because its line had been renamed. M26 was then planted on
+the new line and killed, and the other three mutants, all in chf_bcache,
+were not run.
 
 | Step | Wall | CPU (user and system) | Result |
 | --- | --- | --- | --- |
-| `make lint` | 25 s | 25 s | both builds clean |
-| `make elab` | 41 s | 41 s | both builds clean |
-| `make coverage` | 775 s | 4,724 s | 220 passed, 2 known failures, 0 problems |
-| `make formal` | 73 s | 270 s | 7 of 7 proofs pass |
-| `make mutants` | 865 s | 3,426 s | 29 killed, 1 equivalent |
-| whole run | 1,778 s | 8,486 s | passed |
+| `make lint` | 38 s | 38 s | both builds clean |
+| `make elab` | 44 s | 44 s | both builds clean |
+| `make coverage` | 974 s | 6,520 s | 228 passed, 1 known failure, 1 failure (bcache full seed 2, now listed); 99.3% of lines and 98.7% of branches |
+| `make formal` | about 170 s | not measured | 7 of 7 proofs pass |
+| `make mutants` | not run to its end | not measured | see above |
 
+The run before this release's changes passed whole in 1,778 s of wall time
+and 8,486 s of CPU time, with `make mutants` taking 865 s and 3,426 s.
 On two cores the same CPU time needs at least 71 minutes. The longest
 single tasks are the eqy proof of M29 (355 CPU-seconds) and the
 instrumented top-level builds (about 500 each), so the two-core wall time
