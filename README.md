@@ -146,10 +146,12 @@ were not run.
 
 The run before this release's changes passed whole in 1,778 s of wall time
 and 8,486 s of CPU time, with `make mutants` taking 865 s and 3,426 s.
-On two cores the same CPU time needs at least 71 minutes. The longest
-single tasks are the eqy proof of M29 (355 CPU-seconds) and the
-instrumented top-level builds (about 500 each), so the two-core wall time
-is set by the CPU time, about 75 minutes. `make perf` and `make model` are
+With the coverage step's 6,520 CPU-seconds on a loaded machine and the
+earlier run's figures for the other steps, the whole run needs about
+10,500 CPU-seconds, so on two cores it would take at least 88 minutes. The
+longest single tasks are the eqy proof of M29 (355 to 480 CPU-seconds) and
+the instrumented top-level builds (about 500 each), so the two-core wall
+time is set by the CPU time. This is an estimate, not a run on two cores. `make perf` and `make model` are
 not part of CI. The Murphi models pass `make model` in about 300 seconds
 with the owner's full-file reservation (rule 27), and the run with the
 earlier turn rule fails as required. They were run on the reservation's
