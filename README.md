@@ -129,12 +129,13 @@ The last whole run of `.ci/run` on a clean clone with an empty HOME, on
 an eight-core machine running other builds, stopped at `make coverage` on
 seed 2 of the cache bench, which is now listed as a known failure (known
 issues). Its steps and the formal proofs that followed on the same clone
-took the times below. The mutant step was not run to its end on the final
-tree. On the tree before the owner's error finish and chf_rayq's parameter
-view, 26 of the 30 mutants were killed or proved equivalent and M26 could
-not be built, because its line had been renamed. M26 was then planted on
-the new line and killed, and the other three mutants, all in chf_bcache,
-were not run.
+took the times below. The mutant step was stopped before its end on the
+final tree, after 22 mutants had been killed and M29 proved equivalent.
+The seven left were those tested by the cache bench and the top level. On
+the tree before the owner's error finish and chf_rayq's parameter view,
+M16, M19, M23 and M24 of those seven were killed. M05, M17 and M21, in
+chf_bcache files that this release did not change, were run on neither
+tree.
 
 | Step | Wall | CPU (user and system) | Result |
 | --- | --- | --- | --- |
