@@ -3,8 +3,9 @@
 // ============================================================================
 
 module chf_ram_1r1w #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned DEPTH        = 64,
+    parameter int unsigned WIDTH        = 32,
+    parameter bit          FORCE_MACROS = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic                     re_i,
@@ -22,7 +23,9 @@ module chf_ram_1r1w #(
   localparam int unsigned LATENCY = 2;
   localparam int unsigned ADDR_WIDTH = $clog2(DEPTH);
   localparam int unsigned FLOP_BITS = 4096;
-  localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_BITS;
+  // An array below the flop limit can still be mapped to macros, where a
+  // macro is much smaller than the flops of the rows it holds.
+  localparam bit USE_FLOPS = !FORCE_MACROS && DEPTH * WIDTH <= FLOP_BITS;
 
   // Macro kinds
   localparam int unsigned KIND_128X64 = 0;
