@@ -92,10 +92,11 @@ module chf_result
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The ray index keeps only the bits that reach the result address
   typedef struct packed {
-    completion_t completion;
-    epoch_t      epoch;
-    logic [31:0] index;
+    completion_t       completion;
+    epoch_t            epoch;
+    logic [ADDR_W-4:0] index;
   } record_t;
 
   typedef struct packed {
@@ -124,12 +125,15 @@ module chf_result
   assign admit_record = '{
           completion: admit_i.completion,
           epoch: admit_i.epoch,
-          index: admit_i.index
+          index: admit_i.index[ADDR_W-4:0]
       };
 
+  // The record RAM of the layout build is below the flop limit. Mapped to a
+  // macro with four flop rows it takes a fifth of the area of its flops.
   chf_ram_1r1w #(
-      .DEPTH(RAYS),
-      .WIDTH($bits(record_t))
+      .DEPTH       (RAYS),
+      .WIDTH       ($bits(record_t)),
+      .FORCE_MACROS(1'b1)
   ) u_record_ram (
       .clk_i  (clk_i),
       .re_i   (drain_pop),
@@ -217,7 +221,7 @@ module chf_result
   end
 
   always_ff @(posedge clk_i) begin
-    stage_q.request.addr <= job_result_base + {read_record.index[ADDR_W-4:0], 3'b000};
+    stage_q.request.addr <= job_result_base + {read_record.index, 3'b000};
     stage_q.request.data <= read_result;
     stage_q.request.strb <= RESULT_STRB;
     stage_q.slot         <= read_slot;
@@ -460,7 +464,7 @@ module chf_result
   end
 
   logic unused_admitted;
-  assign unused_admitted = ^job_admitted_i.admitted;
+  assign unused_admitted = ^{job_admitted_i.admitted, admit_i.index[31:ADDR_W-3]};
 
   // ==========================================================================
   // Statistics
