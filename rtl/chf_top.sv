@@ -70,8 +70,10 @@ module chf_top
   epoch_t                                  lookup_slot;
   logic                                    token_request;
   epoch_t                                  token_epoch;
+  logic                                    box_token_valid;
   inst_t                                   box_token_index;
   box_view_t                               box_token_view;
+  logic                                    xform_token_valid;
   inst_t                                   xform_token_index;
   xform_view_t                             xform_token_view;
   inst_t                                   cache_token_index;
@@ -232,8 +234,10 @@ module chf_top
       .token_epoch_o      (token_epoch),
       .token_done_valid_i (token_done_valid),
       .token_done_i       (token_done),
+      .box_token_valid_i  (box_token_valid),
       .box_token_index_i  (box_token_index),
       .box_token_view_o   (box_token_view),
+      .xform_token_valid_i(xform_token_valid),
       .xform_token_index_i(xform_token_index),
       .xform_token_view_o (xform_token_view),
       .cache_token_index_i(cache_token_index),
@@ -343,6 +347,7 @@ module chf_top
       .credit_o     (credit),
       .pass_valid_o (pass_valid),
       .pass_o       (pass),
+      .token_valid_o(box_token_valid),
       .token_index_o(box_token_index),
       .token_view_i (box_token_view),
       .stat_o       (box_stat)
@@ -361,6 +366,7 @@ module chf_top
       .pass_i       (pass),
       .grid_valid_o (grid_valid),
       .grid_o       (grid),
+      .token_valid_o(xform_token_valid),
       .token_index_o(xform_token_index),
       .token_view_i (xform_token_view)
   );

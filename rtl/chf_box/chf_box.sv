@@ -14,6 +14,7 @@ module chf_box
     output logic      [1:0] credit_o,
     output logic            pass_valid_o,
     output pass_t           pass_o,
+    output logic            token_valid_o,
     output inst_t           token_index_o,
     input  box_view_t       token_view_i,
     output box_stat_t       stat_o
@@ -129,6 +130,7 @@ module chf_box
       .epoch_i      (issue_i.side.epoch),
       .inst_i       (issue_i.inst),
       .token_index_i(issue_i.side.token_index),
+      .token_valid_o(token_valid_o),
       .token_index_o(token_index_o),
       .token_view_i (token_view_i),
       .read_data_o  (table_view)

@@ -43,8 +43,10 @@ module chf_epoch
     output epoch_t token_epoch_o,
     input logic token_done_valid_i,
     input token_done_t token_done_i,
+    input logic box_token_valid_i,
     input inst_t box_token_index_i,
     output box_view_t box_token_view_o,
+    input logic xform_token_valid_i,
     input inst_t xform_token_index_i,
     output xform_view_t xform_token_view_o,
     input inst_t cache_token_index_i,
@@ -293,19 +295,16 @@ module chf_epoch
   // ==========================================================================
 
   // The instance records are read from the bank of chf_regs, one per cycle
-  // from the cycle after a commit takes its slot, into a local copy that
-  // the copy tokens select from. Record k lands k + RAM_READ_LATENCY + 2
-  // cycles after the take, and token k reaches chf_box no earlier than k + 6
-  // cycles after it, so every token finds its record. The copy has no reset
-  // because no token reads it before it is written. Each consumer's view is
-  // kept on its own, which also keeps each inferred array within the flow's
-  // limit of 4,096 bits.
-  logic        copy_active_q;
-  inst_t       copy_index_q;
-  logic        copy_valid;
-  inst_t       copy_index;
-  box_view_t   box_copy_q    [INSTANCES];
-  xform_view_t xform_copy_q  [INSTANCES];
+  // from the cycle after a commit takes its slot, into a RAM per consumer.
+  // Record k is written k + RAM_READ_LATENCY + 1 cycles after the take and
+  // can be read from the next cycle. Token k reaches chf_box no earlier than
+  // k + 6 cycles after the take, so every token finds its record and never
+  // reads the row being written. Both copies are mapped to macros, because
+  // as flops they took three times the area.
+  logic  copy_active_q;
+  inst_t copy_index_q;
+  logic  copy_valid;
+  inst_t copy_index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,12 +334,33 @@ module chf_epoch
       .data_o (copy_index)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (copy_valid) begin
-      box_copy_q[copy_index]   <= box_view(record_i);
-      xform_copy_q[copy_index] <= xform_view(record_i);
-    end
-  end
+  chf_ram_1r1w #(
+      .DEPTH       (INSTANCES),
+      .WIDTH       ($bits(box_view_t)),
+      .FORCE_MACROS(1'b1)
+  ) u_box_copy (
+      .clk_i  (clk_i),
+      .re_i   (box_token_valid_i),
+      .raddr_i(box_token_index_i),
+      .rdata_o(box_token_view_o),
+      .we_i   (copy_valid),
+      .waddr_i(copy_index),
+      .wdata_i(box_view(record_i))
+  );
+
+  chf_ram_1r1w #(
+      .DEPTH       (INSTANCES),
+      .WIDTH       ($bits(xform_view_t)),
+      .FORCE_MACROS(1'b1)
+  ) u_xform_copy (
+      .clk_i  (clk_i),
+      .re_i   (xform_token_valid_i),
+      .raddr_i(xform_token_index_i),
+      .rdata_o(xform_token_view_o),
+      .we_i   (copy_valid),
+      .waddr_i(copy_index),
+      .wdata_i(xform_view(record_i))
+  );
 
   logic unused_reserved;
   assign unused_reserved = ^record_i.reserved_12;
@@ -388,8 +408,6 @@ module chf_epoch
   assign token_epoch_o       = token_epoch_q;
 
   // The staging bank cannot change while tokens are in flight
-  assign box_token_view_o    = box_copy_q[box_token_index_i];
-  assign xform_token_view_o  = xform_copy_q[xform_token_index_i];
   assign cache_token_inval_o = staging_i.inval[cache_token_index_i];
 
   // ==========================================================================
@@ -407,6 +425,30 @@ module chf_epoch
   a_copy_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !copy_active_q && !copy_valid)
   else $error("chf_epoch: an epoch copy started while another was running");
+
+  // A token reads its record after the copy has written it
+  logic [INSTANCES-1:0] copied_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copied_q <= '0;
+    end else if (take) begin
+      copied_q <= '0;
+    end else if (copy_valid) begin
+      copied_q[copy_index] <= 1'b1;
+    end
+  end
+
+  a_box_token_copied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      box_token_valid_i |-> copied_q[box_token_index_i])
+  else $error("chf_epoch: box token %0d read its record before the copy", box_token_index_i);
+
+  a_xform_token_copied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xform_token_valid_i |-> copied_q[xform_token_index_i])
+  else
+    $error("chf_epoch: transform token %0d read its record before the copy", xform_token_index_i);
 
   a_copy_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_read_o |-> staging_busy_o)

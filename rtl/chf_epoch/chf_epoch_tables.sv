@@ -17,6 +17,7 @@ module chf_epoch_tables
     input  epoch_t             epoch_i,
     input  inst_t  [PORTS-1:0] inst_i,
     input  inst_t              token_index_i,
+    output logic               token_valid_o,
     output inst_t              token_index_o,
     input  view_t              token_view_i,
     output view_t              read_data_o  [PORTS]
@@ -26,10 +27,10 @@ module chf_epoch_tables
     $error("chf_epoch_tables: built for an access latency of 2, not %0d", LATENCY);
   end
 
-  // Every access waits two cycles. The token index leaves from the first
-  // register and its record comes back into the second, so neither path
-  // crosses a unit boundary combinationally. Reads wait as long, so a token
-  // still has the tables to itself in its own pass slot.
+  // Every access waits two cycles. A token's index leaves as it enters, and
+  // its record returns from the copy RAM in chf_epoch two cycles later, in
+  // time for the write. Reads wait as long, so a token still has the tables
+  // to itself in its own pass slot.
   typedef struct packed {
     epoch_t            epoch;
     inst_t [PORTS-1:0] inst;
@@ -42,7 +43,6 @@ module chf_epoch_tables
   logic                write_second_q;
   access_t             access_first_q;
   access_t             access_second_q;
-  view_t               token_view_q;
 
   // ==========================================================================
   // Access stages
@@ -65,10 +65,10 @@ module chf_epoch_tables
   always_ff @(posedge clk_i) begin
     access_first_q  <= '{epoch: epoch_i, inst: inst_i, token_index: token_index_i};
     access_second_q <= access_first_q;
-    token_view_q    <= token_view_i;
   end
 
-  assign token_index_o = access_first_q.token_index;
+  assign token_valid_o = write_i;
+  assign token_index_o = token_index_i;
 
   // ==========================================================================
   // Tables
@@ -88,7 +88,7 @@ module chf_epoch_tables
         .write_i      (write_second_q),
         .write_epoch_i(access_second_q.epoch),
         .write_inst_i (access_second_q.token_index),
-        .write_data_i (token_view_q)
+        .write_data_i (token_view_i)
     );
   end
 

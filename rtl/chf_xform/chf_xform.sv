@@ -13,6 +13,7 @@ module chf_xform
     input  pass_t       pass_i,
     output logic        grid_valid_o,
     output grid_pass_t  grid_o,
+    output logic        token_valid_o,
     output inst_t       token_index_o,
     input  xform_view_t token_view_i
 );
@@ -82,6 +83,7 @@ module chf_xform
       .epoch_i      (pass_i.side.epoch),
       .inst_i       (table_inst),
       .token_index_i(pass_i.side.token_index),
+      .token_valid_o(token_valid_o),
       .token_index_o(token_index_o),
       .token_view_i (token_view_i),
       .read_data_o  (table_view)

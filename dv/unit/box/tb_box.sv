@@ -22,6 +22,7 @@ module tb_box;
   logic      [1:0] credit;
   logic            pass_valid;
   pass_t           pass;
+  logic            token_valid;
   inst_t           token_index;
   box_view_t       token_view;
   box_stat_t       stat;
@@ -36,6 +37,7 @@ module tb_box;
       .credit_o     (credit),
       .pass_valid_o (pass_valid),
       .pass_o       (pass),
+      .token_valid_o(token_valid),
       .token_index_o(token_index),
       .token_view_i (token_view),
       .stat_o       (stat)
@@ -50,11 +52,18 @@ module tb_box;
   // Staging bank and lane table model
   // ==========================================================================
 
-  // The staging bank answers a token index at once, as chf_epoch does
-  inst_record_t staging    [ INSTANCES];
-  box_view_t    table_model[MAX_EPOCHS] [INSTANCES];
+  // The copy answers a token index two cycles later, as the copy RAM of
+  // chf_epoch does. Without a read its output is all ones.
+  inst_record_t staging     [ INSTANCES];
+  box_view_t    table_model [MAX_EPOCHS] [INSTANCES];
+  logic         copy_read_q;
+  box_view_t    copy_view_q;
 
-  assign token_view = box_view(staging[token_index]);
+  always_ff @(posedge clk) begin
+    copy_read_q <= token_valid;
+    copy_view_q <= box_view(staging[token_index]);
+    token_view  <= copy_read_q ? copy_view_q : '1;
+  end
 
   function automatic fix_t random_word();
     return fix_t'($urandom());

@@ -55,8 +55,10 @@ module tb_epoch;
   epoch_t                         token_epoch;
   logic                           token_done_valid;
   token_done_t                    token_done;
+  logic                           box_valid;
   inst_t                          box_index;
   box_view_t                      box_view_out;
+  logic                           xform_valid;
   inst_t                          xform_index;
   xform_view_t                    xform_view_out;
   inst_t                          cache_index;
@@ -106,8 +108,10 @@ module tb_epoch;
       .token_epoch_o      (token_epoch),
       .token_done_valid_i (token_done_valid),
       .token_done_i       (token_done),
+      .box_token_valid_i  (box_valid),
       .box_token_index_i  (box_index),
       .box_token_view_o   (box_view_out),
+      .xform_token_valid_i(xform_valid),
       .xform_token_index_i(xform_index),
       .xform_token_view_o (xform_view_out),
       .cache_token_index_i(cache_index),
@@ -225,6 +229,10 @@ module tb_epoch;
   inst_record_t copy_model     [       INSTANCES];
   bit           copy_known     [       INSTANCES];
   landing_t     landing        [RAM_READ_LATENCY];
+  bit           box_expected   [RAM_READ_LATENCY];
+  box_view_t    box_wanted     [RAM_READ_LATENCY];
+  bit           xform_expected [RAM_READ_LATENCY];
+  xform_view_t  xform_wanted   [RAM_READ_LATENCY];
   int           copy_step = -1;
 
   // Each edge checks the cycle that it ends, then applies that cycle's inputs
@@ -344,12 +352,24 @@ module tb_epoch;
           end
         end
       end
-      if (copy_known[box_index] && box_view_out !== box_view(copy_model[box_index])) begin
-        fail($sformatf("box token record %0d differs", box_index));
+      // A token read answers RAM_READ_LATENCY cycles later
+      if (box_expected[RAM_READ_LATENCY-1] && box_view_out !== box_wanted[RAM_READ_LATENCY-1]) begin
+        fail("box token record differs");
       end
-      if (copy_known[xform_index] && xform_view_out !== xform_view(copy_model[xform_index])) begin
-        fail($sformatf("transform token record %0d differs", xform_index));
+      if (xform_expected[RAM_READ_LATENCY-1] &&
+          xform_view_out !== xform_wanted[RAM_READ_LATENCY-1]) begin
+        fail("transform token record differs");
       end
+      for (int stage = RAM_READ_LATENCY - 1; stage > 0; stage--) begin
+        box_expected[stage]   = box_expected[stage-1];
+        box_wanted[stage]     = box_wanted[stage-1];
+        xform_expected[stage] = xform_expected[stage-1];
+        xform_wanted[stage]   = xform_wanted[stage-1];
+      end
+      box_expected[0]   = box_valid;
+      box_wanted[0]     = box_view(copy_model[box_index]);
+      xform_expected[0] = xform_valid;
+      xform_wanted[0]   = xform_view(copy_model[xform_index]);
       if (cache_inval !== staging.inval[cache_index]) fail("invalidate entry differs");
 
       // The copy reads record k in the k-th cycle from the token request, so
@@ -502,11 +522,15 @@ module tb_epoch;
     job_ref       = 1'b0;
     job_unref     = 1'b0;
     staging_write = 1'b0;
-    box_index     = inst_t'($urandom);
-    xform_index   = inst_t'($urandom);
-    cache_index   = inst_t'($urandom);
-    lookup_seq    = 8'($urandom);
-    lookup_valid  = lookup_seq[0];
+    // Tokens read only records of the running copy that are in place
+    if (token_request) foreach (copy_known[n]) copy_known[n] = 1'b0;
+    box_index    = inst_t'($urandom);
+    xform_index  = inst_t'($urandom);
+    box_valid    = copy_known[box_index] && 1'($urandom);
+    xform_valid  = copy_known[xform_index] && 1'($urandom);
+    cache_index  = inst_t'($urandom);
+    lookup_seq   = 8'($urandom);
+    lookup_valid = lookup_seq[0];
   endtask
 
   task automatic post_job(input int seq);
@@ -784,7 +808,9 @@ module tb_epoch;
     job_unref_epoch = '0;
     lookup_valid    = 1'b0;
     lookup_seq      = '0;
+    box_valid       = 1'b0;
     box_index       = '0;
+    xform_valid     = 1'b0;
     xform_index     = '0;
     cache_index     = '0;
     ring_log2       = 5'(RING_LOG2);
@@ -794,6 +820,8 @@ module tb_epoch;
     foreach (bank[n]) bank[n] = random_record();
     foreach (copy_known[n]) copy_known[n] = 1'b0;
     foreach (landing[stage]) landing[stage].valid = 1'b0;
+    foreach (box_expected[stage]) box_expected[stage] = 1'b0;
+    foreach (xform_expected[stage]) xform_expected[stage] = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

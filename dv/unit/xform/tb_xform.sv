@@ -20,6 +20,7 @@ module tb_xform;
   pass_t       pass;
   logic        grid_valid;
   grid_pass_t  grid;
+  logic        token_valid;
   inst_t       token_index;
   xform_view_t token_view;
 
@@ -32,6 +33,7 @@ module tb_xform;
       .pass_i       (pass),
       .grid_valid_o (grid_valid),
       .grid_o       (grid),
+      .token_valid_o(token_valid),
       .token_index_o(token_index),
       .token_view_i (token_view)
   );
@@ -56,7 +58,16 @@ module tb_xform;
   xform_view_t  table_model  [MAX_EPOCHS] [INSTANCES];
   shape_e       table_shape  [MAX_EPOCHS] [INSTANCES];
 
-  assign token_view = xform_view(staging[token_index]);
+  // The copy answers a token index two cycles later, as the copy RAM of
+  // chf_epoch does. Without a read its output is all ones.
+  logic         copy_read_q;
+  xform_view_t  copy_view_q;
+
+  always_ff @(posedge clk) begin
+    copy_read_q <= token_valid;
+    copy_view_q <= xform_view(staging[token_index]);
+    token_view  <= copy_read_q ? copy_view_q : '1;
+  end
 
   function automatic int signed random_between(int signed low, int signed high);
     longint span;
