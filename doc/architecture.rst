@@ -315,8 +315,11 @@ The fold RAM of the stripped build is 40 bits wide, with two macros and 160
 flop bits. In the layout build the same RAMs are 68 rows deep and keep the
 ``fakeregfile_64x64`` macros of 64 rows. Its result RAM (68 by 64 bits) is
 above the 4,096-bit flop limit, so it takes one ``fakeregfile_64x64`` and
-256 flop bits where it was flops with 64 slots. The progress and record RAMs
-of the layout build stay in flops.
+256 flop bits where it was flops with 64 slots. Its record RAM (68 by 36
+bits) is below the limit, but is set to macros with ``FORCE_MACROS`` of
+``chf_ram_1r1w`` and takes one ``fakeregfile_64x64`` and 144 flop bits,
+because as flops it was 41% of the unit's cells. The progress RAM of the
+layout build stays in flops.
 
 Wake-ups arrive as ``wake_mask_i`` with ``wake_valid_i``. A parked slot in
 the mask becomes ready. A slot in flight records the wake-up in its wake flag,
@@ -427,21 +430,24 @@ held off, and an AXI4-Lite read waits at most for the 16 cycles of a copy.
 
 A COMMIT accepted by ``chf_regs`` pulses ``commit_i``. ``chf_epoch`` takes a
 free slot (or holds the commit pending), copies the scalars of
-``staging_i`` into the slot, and pulses ``token_request_o`` with the slot. From that cycle on it reads the 16 instance records from the
-record port of ``chf_regs``, one per cycle, into a local copy of the box-lane
-and sampler-lane views (two flop arrays of 16 entries, each within the flow's
-4,096-bit limit on inferred memories), where record k is in place
-k + ``RAM_READ_LATENCY`` + 2 cycles after the take. ``chf_rayq``
-then issues 16 tokens, index 0 to 15. Token k reaches ``chf_box`` no earlier
-than k + 6 cycles after the take, so it always finds its record in the copy.
-A token writes record ``index`` into every box-lane and sampler-lane slot
-table at entry (slot, index) as it passes ``chf_box`` and ``chf_xform``,
-which read their view of the record from the copy in ``chf_epoch`` by index.
-Each unit drives the index from a register and registers the view it gets
-back, so the select in ``chf_epoch`` is the only logic on that path. The index comes
-without a valid bit and only one cycle ahead of its record, so the copy
-cannot be replaced by reads of the bank for each token. At
-``chf_bcache`` it applies invalidate entry ``index`` and, for index 0, the
+``staging_i`` into the slot, and pulses ``token_request_o`` with the slot.
+From that cycle on it reads the 16 instance records from the record port of
+``chf_regs``, one per cycle, into a copy of the box-lane and sampler-lane
+views. Each view is kept in a ``chf_ram_1r1w`` of 16 rows, set to macros with
+``FORCE_MACROS`` (four ``fakeregfile_64x64`` each), and record k can be read
+from k + ``RAM_READ_LATENCY`` + 2 cycles after the take. ``chf_rayq`` then
+issues 16 tokens, index 0 to 15. Token k reaches ``chf_box`` no earlier than
+k + 6 cycles after the take, so it always finds its record in the copy and
+never reads the row being written, as the assertions of ``chf_epoch`` and
+its RAMs check. A token
+writes record ``index`` into every box-lane and sampler-lane slot table at
+entry (slot, index) as it passes ``chf_box`` and ``chf_xform``. Each unit
+drives ``token_valid_o`` and ``token_index_o`` from the token as it enters
+the unit, and the view returns ``RAM_READ_LATENCY`` cycles later from the
+output register of the copy RAM, in the cycle of the table write. The path
+from the entering pass to the copy RAM address crosses ``chf_box`` or
+``chf_xform`` without a register, and the only logic on it is the token
+decode. At ``chf_bcache`` it applies invalidate entry ``index`` and, for index 0, the
 indirection range of the slot's scalars, and then ``token_done_o`` reports it
 (``last`` for index 15). The last one clears STAGING_BUSY in ``chf_epoch``
 and releases the epoch's rays for issue in ``chf_rayq``. The staging bank
