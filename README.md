@@ -270,8 +270,6 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_fold of the layout build was synthesized again after it. The reserve
   slots, the completion table and the full-file reservation were not
   synthesized (chf_rayq, chf_result, chf_bcache).
-- chf_rayq still takes the whole epoch parameter record (888 bits) and
-  reads 24 of them. Every other unit takes its own parameter view.
 - The per-slot RAM table of the design document gives the record widths of
   chf_result from before the completion entry, and the choice between
   macros and flop rows is not asserted at elaboration (design review, S2).
