@@ -139,14 +139,14 @@ PNR_COVER := chf_rayq_admit:chf_rayq \
              chf_rayq_jobs:chf_rayq \
              chf_regs:chf_regs \
              chf_mem:chf_mem \
-             chf_result_records:chf_result \
+             chf_result:chf_result \
+             chf_epoch:chf_epoch \
              chf_trilin_lane:chf_trilin \
              chf_box_lane:chf_box \
              chf_box_floor:chf_box \
              chf_box_fifo:chf_box \
              chf_box_tables:chf_box \
              chf_rayq_sched:chf_rayq \
-             chf_result_results:chf_result \
              chf_rayq_prefetch:chf_rayq \
              chf_xform_lane:chf_xform \
              chf_cone_seed:chf_cone \

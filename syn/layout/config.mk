@@ -26,10 +26,6 @@ CHF_MODULE_chf_cone_seed      = chf_recip_seed
 CHF_PARAMS_chf_cone_seed      = DEN_W 32 LATENCY 9 LOW_ZEROS 1
 CHF_MODULE_chf_cone_quotient  = chf_recip_quotient
 CHF_PARAMS_chf_cone_quotient  = NUM_W 62 DEN_W 32 QUO_W 31 LATENCY 7 NUM_ZEROS 2 DEN_ZEROS 1
-CHF_MODULE_chf_result_records = chf_ram_1r1w
-CHF_PARAMS_chf_result_records = DEPTH 68 WIDTH 36 FORCE_MACROS 1
-CHF_MODULE_chf_result_results = chf_ram_1r1w
-CHF_PARAMS_chf_result_results = DEPTH 68 WIDTH 64
 
 export DESIGN_NAME        = $(or $(CHF_MODULE_$(UNIT)),$(UNIT),chf_top)
 export DESIGN_NICKNAME    = $(or $(UNIT),chf_top)_layout
