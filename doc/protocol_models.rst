@@ -20,7 +20,8 @@ requests from different rays collide on one slot, one MSHR and one way.
 -----------------
 
 Two ray slots step through free, ready, in flight, parked and done. A ready
-ray issues a pass group with one lookup, which hits, hits an error line,
+ray issues a pass group of one pass, or of up to two passes in the two-pass
+run, and each pass carries one lookup, which hits, hits an error line,
 merges into a live MSHR, allocates an MSHR, waits for a way or joins
 the full-file mask. A fill pins its line for the rays it wakes, and one ray
 at a time owns the set for the next way given back. The pass group then
@@ -32,13 +33,39 @@ allocate a fresh MSHR beside the poisoned one. One abort per run marks the
 admitted rays aborted and wakes the parked ones. A done ray writes its result,
 its slot is freed and later reused by a new ray.
 
+Each ray holds at most one wait record, the waiter bit of one MSHR. A pass
+that merges or allocates takes it when the ray holds none. A record of an
+earlier group ends at the last pass of the next group, before that pass
+looks up, and a pass that still misses takes a new one. A new wait that
+meets a record still held is not recorded. When that record names a filled
+MSHR the ray is woken at once, and when it names a live MSHR the ray parks
+on it. A record of an earlier group met in this way by the first pass is
+kept through the last pass (C3). A lane that hits and replays for a bank
+entry or a fill beat keeps the ray's record of an earlier group through the
+group and wakes the ray at once. The model places such replays only for rays
+that hold a record of an earlier group.
+
 Both picks of the design are registered, so each is a step of its own that
 lands some time after the event that opened it. An MSHR that frees, or whose
 reservation is released, stays free and unreserved until the full-file pick
 reserves it, and no ray without a reservation allocates meanwhile. A turn
 that ends leaves the owner vacant until the way-owner pick lands, and a way
-given back while the owner is vacant wakes nobody. An owner whose pass group
-finds the MSHR file full keeps its turn and waits in the full-file mask.
+given back while the owner is vacant wakes nobody. A pick names a ray that
+is still in the way mask, so a pick of a ray that has left the mask is not
+landed and the owner stays vacant until a later pick (C5). An owner whose
+pass group finds the MSHR file full keeps its turn and waits in the
+full-file mask.
+
+Three races of one cycle are single rules, because they are decided by the
+state of the cycle and not by an order of two steps. The hold is let go in
+the cycle in which the owner's turn can end (C2), so another ray's miss in
+the cycle of the owner's turn-ending return or slot free sees no owner. That
+is the order of the turn end before the miss, so the rule is enabled only
+with ``HOLD_RELEASED_AT_TURN_END`` false. The miss then sees the hold of the
+start of the cycle and, because no turn runs at the end of the cycle, claims
+the set with a way free. A pick that lands in the cycle in which the picked
+ray issues arms the turn for that group (C6), and a block of that group names
+the set. With ``PICK_ARMS_AT_ISSUE`` false the group is left unarmed.
 
 1.2 Pipeline model
 ------------------
@@ -104,6 +131,27 @@ rays. With one way, two slots are enough to exhaust the set.
      - 1
      - 1
      - one abort, exact pointers
+   * - chf_cache_protocol, held hold
+     - 2
+     - 2
+     - 2
+     - 1
+     - 1
+     - one abort, hold of the cycle start
+   * - chf_cache_protocol, two passes
+     - 2
+     - 2
+     - 2
+     - 2
+     - 2
+     - no error fill, abort or drain check
+   * - chf_cache_protocol, released record
+     - 2
+     - 2
+     - 2
+     - 2
+     - 2
+     - as two passes, met record released
    * - chf_cache_pipeline
      - 2
      - 3
@@ -118,13 +166,28 @@ live MSHR, which the full design reaches with 16 MSHRs over 8 ways. The run
 with the earlier turn rule is generated from the one-way run. It sets
 ``OWNER_KEEPS_TURN`` to false, so that an owner's turn ends when its pass
 group finds the file full, and ``EXACT_ROUND_ROBIN`` to true. It must fail
-the bounded wait of a way waiter (section 6.6) and nothing else.
+the bounded wait of a way waiter (section 6.6) and nothing else. The run
+with the held hold is also generated from the one-way run, with
+``HOLD_RELEASED_AT_TURN_END`` false, and must fail the invariant "parked ray
+has a waker" (section 6.9).
+
+The two-pass run sets ``LANE_COUNT`` to 2, so that a record can be met
+before the last pass of a group. It has two slots and leaves out error fills
+(``ERROR_FILLS``), the abort (``ABORT_ONCE``) and the drain check
+(``DRAIN_CHECK``), so traffic never stops and only the invariants,
+assertions and covers are checked. With the abort and error fills it passed
+2.4 million states in 290 s without finishing, and with the drain check it
+finished the search at 1.37 million states and was cut off in the liveness
+check. The run with the released record is generated from it with
+``KEEP_MET_RECORD`` false and must fail the invariant "parked ray has a
+waker" (section 6.10).
 
 The message model leaves out the following:
 
 - Pipeline timing. Every lookup, fill and invalidate is atomic.
 - Fill beats and the fill FIFO. A fill is one response.
-- Lanes. A pass group carries one lookup.
+- Lanes. A pass group carries one lookup per pass, and two passes only in
+  the two-pass run.
 - Epochs. Any slot can be invalidated at any time, which is stronger than
   recycling a slot only after its last epoch retires.
 - Indirection lines and MSHRs and the range invalidate, which use the same
@@ -139,25 +202,30 @@ The message model leaves out the following:
   holds for the design.
 - The cycle of each registered pick. A pick lands at any later step, so the
   model allows longer delays than the one or two cycles of the design, which
-  the pipeline model checks for the full-file pick.
-- The wait records of rule 24 and the kept records of rule 26, with the
-  conflict wake-up on a filled record only (design review, C3). These need
-  a pass group of two passes on two caches and the banks. With one lookup
-  per pass group a ray's waiter bit stands for its record, and a record
-  never meets a new wait.
-- Races of two events in one cycle. The hold is let go in the cycle in which
-  the owner's turn ends (C2), and a pick in the cycle in which the picked
-  ray's group issues arms its turn (C6). Every step is atomic, so the model
-  checks both orders of each pair of events. The two rules are meant to make
-  the shared cycle behave like one of those orders, and that is not checked
-  by either model, because the pipeline model has no way owner.
+  the pipeline model checks for the full-file pick. The retry of a stale
+  pick in the next cycle (C5) is therefore a retry at any later step.
+- The indirection cache and its records. With one cache a record is met
+  only by a wait of the first pass, and a ray holds a live record at an
+  issue only after a reservation or a way given back woke it. The two-pass
+  run has two ways and cannot exhaust its set, so there the record is met
+  only after a full-file reservation, and the way owner is checked with one
+  pass per group. A hit that replays is placed only for a ray that holds a
+  record of an earlier group, and the replays of rule 10 are not stepped.
+- Races of two events in one cycle other than the three of section 1.1.
+  Every other step is atomic, so the model checks both orders of each pair
+  of events. The hold release of C2 is checked against a miss of another
+  ray, but the owner's own block on another set and the move of the hold to
+  that set are not, because the model has one set.
 - The wake-up of the whole way mask by a way given back while no ray owns
   and no pick is pending. In the model a pick is pending whenever a ray
   waits for a way and nobody owns, so a way given back then wakes nobody,
   which is the harder case for the liveness checks.
-- The turn end of a pass group with several lanes (design review, G2). A
-  group carries one lookup, so it never waits on an indirection line or
-  misses on another brick line while the owner's lane is pending.
+- The turn end of a pass group with lanes on other sets or in the
+  indirection cache (design review, G2). The model has one set and one
+  cache, so every lane of the owner is on the owned set, and the way owner
+  runs only in the one-pass runs. An owner's group therefore never waits on
+  an indirection line or misses on another brick line while its lane of the
+  owned set is pending.
 - The wake-up of a flagged owner by a way given back while it waits on a
   full file. The design still wakes it, and its early pass finds the file
   full again and leaves the flag set.
@@ -230,7 +298,12 @@ at least once.
      - Both
    * - Wake-up
      - A parked ray holds a wait record naming a live MSHR, or is in the way
-       mask or in the full-file mask. No MSHR is allocated without a
+       mask or in the full-file mask. In the message model the event must
+       also be one that will come, so a parked way waiter is not the owner,
+       or no ray owns and a pick is pending, or it is the owner and every way
+       of its set is held. A ray holds at most one wait record, and a record
+       is marked as of an earlier group or kept only while its ray is in
+       flight. No MSHR is allocated without a
        reservation while a ray is in the full-file mask. In the pipeline
        model an MSHR is free and unreserved beside a full-file waiter at the
        start of at most two cycles in a row. A reservation belongs to a ray
@@ -271,18 +344,19 @@ once the unit has drained. Abort is armed once per run.
 
 ``make model`` at the top level calls ``make -C model``, which generates each
 verifier with rumur into build/model/, compiles it with ``gcc -O2 -mcx16`` and
-runs it with two threads (``THREADS``). The targets ``protocol`` (the three
-message model runs) and ``pipeline`` run one model. A run fails on any error,
-deadlock, unmet liveness property or unhit cover, on a missing rumur, and
-when it passes the 300 s limit. The run with the earlier turn rule instead
-fails unless the verifier stops on the bounded-wait assertion.
+runs it with two threads (``THREADS``). The targets ``protocol`` (the six
+message model runs) and ``pipeline`` run one model, and each run has a
+target of its own (for example ``protocol-two-pass``). A run fails on any
+error, deadlock, unmet liveness property or unhit cover, on a missing rumur,
+and when it passes the 300 s limit. The runs with an earlier rule instead
+fail unless the verifier stops on the property named in section 2.
 
 The results below were measured with ``nice -n 10 make model`` on an
 8-thread host with rumur 2025.02.02, while other jobs loaded the host to
 more than twice its thread count, so the run times are long. They include
-the registered picks, the vacant owner and rule 27 with the owner's
-reservation ahead of the round-robin. The whole of ``make model``, with
-generating and compiling the four verifiers, took about 300 s.
+the registered picks, the vacant owner, rule 27 with the owner's
+reservation ahead of the round-robin, the kept record and conflict wake-up
+of rule 26 and the races of section 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -294,28 +368,43 @@ generating and compiling the four verifiers, took about 300 s.
      - Run time
      - Result
    * - chf_cache_protocol
-     - 559,078
-     - 3,512,235
-     - 80 s
+     - 602,840
+     - 3,789,917
+     - 156 s
      - No error
    * - chf_cache_protocol, one way
-     - 491,174
-     - 2,588,450
-     - 57 s
+     - 498,432
+     - 2,632,058
+     - 95 s
      - No error
    * - chf_cache_protocol, earlier turn rule
-     - 347,407
-     - 1,697,520
-     - 17 s
+     - 443,875
+     - 2,182,356
+     - 37 s
      - Bounded wait fails (section 6.6)
+   * - chf_cache_protocol, held hold
+     - 11,154
+     - 44,874
+     - 1 s
+     - Parked ray has a waker fails (section 6.9)
+   * - chf_cache_protocol, two passes
+     - 689,297
+     - 3,883,230
+     - 110 s
+     - No error
+   * - chf_cache_protocol, released record
+     - 92,821
+     - 405,699
+     - 9 s
+     - Parked ray has a waker fails (section 6.10)
    * - chf_cache_pipeline
      - 130,464
      - 444,387
      - 96 s
      - No error
 
-The run with the earlier turn rule stops at its counterexample, so its
-figures are those explored until then. Its two threads find the swap of
+Each run with an earlier rule stops at its counterexample, so its figures
+are those explored until then. Its two threads find the swap of
 section 6.6 along different traces from run to run (36 and 41 steps in two
 runs).
 
@@ -727,3 +816,60 @@ change, the property that failed and the length of the trace.
    * - Freeing a ray slot keeps its waiter bits (design review row R6)
      - Waiter bits only for live rays
      - Message model, 8 steps
+
+6.9 C2, hold of the start of the cycle
+--------------------------------------
+
+Message model with one way and ``HOLD_RELEASED_AT_TURN_END`` false,
+invariant "parked ray has a waker", 14 steps. W is the only way.
+
+1. B misses s1 and allocates M1 on W, whose fill returns with an error. The
+   abort marks B, its final pass ends it, and its slot is freed and taken by
+   a new ray B.
+2. A misses s0 and finds W held by M1. The way mask is empty, so A becomes
+   the set's owner and parks.
+3. M1's pin ends, W is given back and A is woken. A's next group allocates M0
+   on W. Then s0 is invalidated, so M0 is poisoned, W is free and A is woken.
+4. In one cycle A's group returns, which ends A's turn, and B misses s0. B
+   sees the hold of the start of the cycle, and because no turn runs at the
+   end of the cycle it becomes owner of the set and parks.
+5. No MSHR holds W, so no way is given back and B is never woken.
+
+The design lets the hold go in that cycle (design review, C2), and B's miss
+allocates W. dv/unit/bcache case 5 drives the shared cycle.
+
+6.10 C3, met record released at the last pass
+---------------------------------------------
+
+Two-pass run with ``KEEP_MET_RECORD`` false, invariant "parked ray has a
+waker", 18 steps, one ray A with lanes on s0 and s1.
+
+1. A's first group allocates M1 for s1, and s1 is invalidated, which poisons
+   M1 and wakes A. Its second pass allocates M0 for s0 and takes the record.
+2. A replays both lanes. M1's dropped fill returns and M1 frees, and s0 is
+   invalidated, which poisons M0, clears the record and wakes A. The first
+   pass allocates M1 for s1 and takes the record, and the second pass
+   allocates M0 again without a record, because the ray holds one.
+3. A replays both lanes. The first pass merges into M1, which still holds
+   the record of the earlier group, so the ray parks on it. M0's fill
+   returns, and the last pass hits s0 and ends the record on M1.
+4. A returns parked, with no record and in neither mask, and M1's fill wakes
+   nobody.
+
+The design keeps a record met by the first pass through the last pass
+(rule 26), and dv/unit/bcache case 6 drives the kept record.
+
+6.11 Model faults found with the two-pass groups
+------------------------------------------------
+
+Two faults of the message model itself showed when groups of two passes
+were added, and the model was changed as follows.
+
+1. A lane that hit and replayed still counted as waiting for a way, so the
+   bounded-wait assertion failed when the next owner's turn began while the
+   ray was ready to look up its pinned line again (28 steps). A replayed
+   hit now ends the wait like a hit.
+2. A ray ended by an error line in its second pass, after its first pass
+   had joined the way mask, stopped its wait while it was still in the mask
+   (8 steps). Such a ray now stays in the mask until its slot is freed, as
+   in the design, and is no longer counted by the bounded wait.

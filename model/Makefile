@@ -13,9 +13,15 @@ TIME_OUT  ?= 300
 PROTOCOL := $(BUILD_DIR)/chf_cache_protocol
 ONE_WAY  := $(BUILD_DIR)/chf_cache_protocol_one_way
 OLD_TURN := $(BUILD_DIR)/chf_cache_protocol_old_turn
+HELD     := $(BUILD_DIR)/chf_cache_protocol_held_hold
+TWO_PASS := $(BUILD_DIR)/chf_cache_protocol_two_pass
+RELEASED := $(BUILD_DIR)/chf_cache_protocol_released_record
 PIPELINE := $(BUILD_DIR)/chf_cache_pipeline
 
-.PHONY: all protocol protocol-two-way protocol-one-way protocol-old-turn pipeline clean
+PROTOCOL_RUNS := protocol-two-way protocol-one-way protocol-old-turn \
+                 protocol-held-hold protocol-two-pass protocol-released-record
+
+.PHONY: all protocol $(PROTOCOL_RUNS) pipeline clean
 
 all: protocol pipeline
 
@@ -53,7 +59,30 @@ $(OLD_TURN).m: $(ONE_WAY).m
 	@grep -q '^  OWNER_KEEPS_TURN  *: false;' $@ || { echo "OWNER_KEEPS_TURN not found in $<"; exit 1; }
 	@grep -q '^  EXACT_ROUND_ROBIN  *: true;' $@ || { echo "EXACT_ROUND_ROBIN not found in $<"; exit 1; }
 
-$(PROTOCOL) $(ONE_WAY) $(OLD_TURN) $(PIPELINE): %: %.c
+# The one-way run again with the hold taken from the start of the cycle in
+# which the owner's turn ends
+$(HELD).m: $(ONE_WAY).m
+	sed -e 's/^\(  HOLD_RELEASED_AT_TURN_END  *: \)true;/\1false;/' $< > $@
+	@grep -q '^  HOLD_RELEASED_AT_TURN_END  *: false;' $@ || { echo "HOLD_RELEASED_AT_TURN_END not found in $<"; exit 1; }
+
+# Pass groups of two passes, which a ray's record can meet before the last
+# pass. Two slots, no error fills, no abort and no drain check keep the run
+# inside its limit.
+$(TWO_PASS).m: chf_cache_protocol.m
+	@mkdir -p $(BUILD_DIR)
+	sed -e 's/^\(  LANE_COUNT  *: \)1;/\12;/' -e 's/^\(  SLOT_COUNT  *: \)3;/\12;/' \
+	    -e 's/^\(  ERROR_FILLS  *: \)true;/\1false;/' -e 's/^\(  ABORT_ONCE  *: \)true;/\1false;/' \
+	    -e 's/^\(  DRAIN_CHECK  *: \)true;/\1false;/' $< > $@
+	@for name in LANE_COUNT:2 SLOT_COUNT:2 ERROR_FILLS:false ABORT_ONCE:false DRAIN_CHECK:false; do \
+	  grep -q "^  $${name%%:*}  *: $${name#*:};" $@ || { echo "$${name%%:*} not found in $<"; exit 1; }; \
+	done
+
+# The two-pass run again with a met record released at the last pass
+$(RELEASED).m: $(TWO_PASS).m
+	sed -e 's/^\(  KEEP_MET_RECORD  *: \)true;/\1false;/' $< > $@
+	@grep -q '^  KEEP_MET_RECORD  *: false;' $@ || { echo "KEEP_MET_RECORD not found in $<"; exit 1; }
+
+$(PROTOCOL) $(ONE_WAY) $(OLD_TURN) $(HELD) $(TWO_PASS) $(RELEASED) $(PIPELINE): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # ----------------------------------------------------------------------------
@@ -76,8 +105,8 @@ define run_model
 	echo "model $(notdir $<): passed in $$((end - start)) s"
 endef
 
-# The earlier turn rule must fail the bounded wait of a way waiter, and
-# nothing else
+# A run with an earlier rule must stop on the named property, and nothing
+# else
 define run_failing_model
 	@echo "model $(notdir $<): running, must fail, limit $(TIME_OUT) s"
 	@start=$$(date +%s); \
@@ -90,7 +119,7 @@ define run_failing_model
 	echo "model $(notdir $<): failed as expected in $$((end - start)) s"
 endef
 
-protocol: protocol-two-way protocol-one-way protocol-old-turn
+protocol: $(PROTOCOL_RUNS)
 
 protocol-two-way: $(PROTOCOL)
 	$(run_model)
@@ -100,6 +129,15 @@ protocol-one-way: $(ONE_WAY)
 
 protocol-old-turn: $(OLD_TURN)
 	$(call run_failing_model,way waiter passed over by a second turn of a ray)
+
+protocol-held-hold: $(HELD)
+	$(call run_failing_model,invariant \"parked ray has a waker\" failed)
+
+protocol-two-pass: $(TWO_PASS)
+	$(run_model)
+
+protocol-released-record: $(RELEASED)
+	$(call run_failing_model,invariant \"parked ray has a waker\" failed)
 
 pipeline: $(PIPELINE)
 	$(run_model)

@@ -7,6 +7,7 @@ const
   SLOT_COUNT : 3;
   MSHR_COUNT : 2;
   WAY_COUNT  : 2;
+  LANE_COUNT : 1;
 
   -- An owner whose pass group finds the MSHR file full keeps its turn and is
   -- granted the next free MSHR ahead of the other full-file waiters. The
@@ -20,22 +21,57 @@ const
   -- allows every pick that the pointer allows and saves states.
   EXACT_ROUND_ROBIN : false;
 
+  -- A live record of an earlier group that the first pass meets stays through
+  -- the last pass. The Makefile runs the model with the record released there
+  -- and expects a parked ray without a wake-up source.
+  KEEP_MET_RECORD : true;
+
+  -- The hold is let go in the cycle in which the owner's turn can end. The
+  -- Makefile runs the model with the hold of the start of that cycle and
+  -- expects a parked owner with every way free.
+  HOLD_RELEASED_AT_TURN_END : true;
+
+  -- A pick that lands in the cycle in which the picked ray issues arms the
+  -- turn for that group. With false the group is not armed, which costs a
+  -- longer turn but no fault that the model can see.
+  PICK_ARMS_AT_ISSUE : true;
+
+  -- Error fills, the abort and the drain check can be left out of a run to
+  -- save states. Without the drain check traffic never stops, and only the
+  -- invariants, assertions and covers are checked.
+  ERROR_FILLS : true;
+  ABORT_ONCE  : true;
+  DRAIN_CHECK : true;
+
 type
   ray_t  : scalarset(RAY_COUNT);
   slot_t : scalarset(SLOT_COUNT);
   mshr_t : scalarset(MSHR_COUNT);
   way_t  : scalarset(WAY_COUNT);
+  lane_t : 0 .. LANE_COUNT - 1;
 
   ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED, RAY_DONE };
-  pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_ERROR, PASS_MISS, PASS_ABORT };
+  pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_REPLAY, PASS_ERROR, PASS_MISS,
+                        PASS_ABORT };
   mshr_state_t : enum { MSHR_FREE, MSHR_LIVE, MSHR_POISONED, MSHR_FILLED };
   resv_t       : enum { RESV_NONE, RESV_GRANTED, RESV_ISSUED };
+
+  -- Each lane is one pass of the group, in lane order, so lane 0 is the first
+  -- pass and the highest lane with a lookup the last.
+  lane_r : record
+    todo    : boolean;
+    pending : boolean;
+    slot    : slot_t;
+    blocked : boolean;
+  end;
 
   ray_r : record
     state   : ray_state_t;
     pass    : pass_t;
-    pending : boolean;
-    slot    : slot_t;
+    lane    : array [lane_t] of lane_r;
+    waits   : boolean;
+    older   : boolean;
+    kept    : boolean;
     flag    : boolean;
     aborted : boolean;
     full    : boolean;
@@ -45,6 +81,7 @@ type
     passed  : 0 .. RAY_COUNT;
   end;
 
+  -- The waiter bits are the rays' wait records. A ray holds at most one.
   mshr_r : record
     state    : mshr_state_t;
     slot     : slot_t;
@@ -114,9 +151,45 @@ begin
   end;
 end;
 
+function set_held() : boolean;
+begin
+  return forall w : way_t do way_held(w) end;
+end;
+
 function pinned(m : mshr_t) : boolean;
 begin
   return exists r : ray_t do mshr[m].waiters[r] end;
+end;
+
+function has_record(r : ray_t) : boolean;
+begin
+  return exists m : mshr_t do mshr[m].waiters[r] end;
+end;
+
+function record_filled(r : ray_t) : boolean;
+begin
+  return exists m : mshr_t do mshr[m].waiters[r] & mshr[m].state = MSHR_FILLED end;
+end;
+
+function any_todo(r : ray_t) : boolean;
+begin
+  return exists i : lane_t do ray[r].lane[i].todo end;
+end;
+
+function any_pending(r : ray_t) : boolean;
+begin
+  return exists i : lane_t do ray[r].lane[i].pending end;
+end;
+
+function any_blocked(r : ray_t) : boolean;
+begin
+  return exists i : lane_t do ray[r].lane[i].blocked end;
+end;
+
+-- Passes of a group reach the cache in lane order
+function next_lane(r : ray_t; i : lane_t) : boolean;
+begin
+  return ray[r].lane[i].todo & forall j : lane_t do j < i -> !ray[r].lane[j].todo end;
 end;
 
 -- The owner's claim on the next free MSHR outlasts its own issues
@@ -135,7 +208,6 @@ begin
     return mshr[m].state = MSHR_FREE & !mshr[m].reserved & !any_full_waiter();
   end;
 end;
-
 
 function any_way_waiter() : boolean;
 begin
@@ -176,6 +248,12 @@ begin
   return owner.valid & owner.ray = r & owner.armed & !owner.blocked;
 end;
 
+-- A lookup of slot s that misses with an MSHR to allocate
+function misses(r : ray_t; s : slot_t) : boolean;
+begin
+  return !line_hit(s) & !mshr_match(s) & exists n : mshr_t do may_allocate(r, n) end;
+end;
+
 function quiescent() : boolean;
 begin
   return forall r : ray_t do ray[r].state = RAY_FREE end &
@@ -199,12 +277,19 @@ begin
   end;
 end;
 
+procedure drop_record(r : ray_t; m : mshr_t);
+begin
+  mshr[m].waiters[r] := false;
+  ray[r].older := false;
+  ray[r].kept  := false;
+end;
+
 procedure wake_waiters(m : mshr_t);
 begin
   for r : ray_t do
     if mshr[m].waiters[r] then
       wake(r);
-      mshr[m].waiters[r] := false;
+      drop_record(r, m);
     end;
   end;
 end;
@@ -221,13 +306,11 @@ begin
   end;
 end;
 
--- A lookup, or a final pass that makes none, ends the ray's pins and its
--- waits on live MSHRs. A lookup that still misses joins again.
-procedure unpin(r : ray_t);
+procedure end_record(r : ray_t);
 begin
   for m : mshr_t do
-    if mshr[m].state = MSHR_LIVE | mshr[m].state = MSHR_FILLED then
-      mshr[m].waiters[r] := false;
+    if mshr[m].waiters[r] then
+      drop_record(r, m);
     end;
   end;
 end;
@@ -254,11 +337,12 @@ begin
 end;
 
 -- Every ray that waits for a way, the new owner apart, is passed over by
--- one more turn
+-- one more turn. A ray ended by an error line stays in the way mask until
+-- its slot is freed, and is no longer counted.
 procedure start_turn(p : ray_t);
 begin
   for q : ray_t do
-    if q != p & ray[q].seeking then
+    if q != p & ray[q].seeking & ray[q].pass != PASS_ERROR & ray[q].state != RAY_DONE then
       ray[q].passed := ray[q].passed + 1;
       assert ray[q].passed < RAY_COUNT "way waiter passed over by a second turn of a ray";
     end;
@@ -298,6 +382,16 @@ begin
   line[w].stale  := false;
 end;
 
+procedure clear_lanes(r : ray_t);
+begin
+  for i : lane_t do
+    ray[r].lane[i].todo    := false;
+    ray[r].lane[i].pending := false;
+    undefine ray[r].lane[i].slot;
+    ray[r].lane[i].blocked := false;
+  end;
+end;
+
 -- A good or failed fill installs its line and pins it for its waiters,
 -- which are woken. A poisoned MSHR drops its data and frees only now,
 -- because its read is still outstanding on the same tracker entry.
@@ -325,6 +419,235 @@ begin
 end;
 
 -- ============================================================================
+-- Pass groups
+-- ============================================================================
+
+-- A step issues one or two lanes, a replay every pending lane
+procedure issue(r : ray_t; two : boolean);
+begin
+  if any_pending(r) then
+    for i : lane_t do
+      ray[r].lane[i].todo := ray[r].lane[i].pending;
+    end;
+  else
+    for i : lane_t do
+      ray[r].lane[i].todo := i = 0 | two;
+    end;
+  end;
+  ray[r].state := RAY_FLIGHT;
+  ray[r].pass  := PASS_LOOKUP;
+  ray[r].waits := false;
+  ray[r].older := has_record(r);
+  ray[r].kept  := false;
+  ray[r].full  := false;
+  ray[r].way   := false;
+  arm_owner(r);
+  if ray[r].resv = RESV_GRANTED then
+    ray[r].resv := RESV_ISSUED;
+  end;
+end;
+
+-- A finish pass makes no lookup and ends the ray's records
+procedure issue_aborted(r : ray_t);
+begin
+  for i : lane_t do
+    ray[r].lane[i].todo    := false;
+    ray[r].lane[i].blocked := false;
+  end;
+  ray[r].state := RAY_FLIGHT;
+  ray[r].pass  := PASS_ABORT;
+  ray[r].waits := false;
+  ray[r].full  := false;
+  ray[r].way   := false;
+  if owner.valid & owner.ray = r then
+    owner.full := false;
+  end;
+  arm_owner(r);
+  end_record(r);
+  stop_seeking(r);
+  if ray[r].resv = RESV_GRANTED then
+    ray[r].resv := RESV_ISSUED;
+  end;
+end;
+
+-- The ray's record of an earlier group ends at the last pass, before that
+-- pass looks up, unless the group has to keep it
+procedure begin_pass(r : ray_t; i : lane_t; s : slot_t);
+begin
+  ray[r].lane[i].todo := false;
+  ray[r].lane[i].slot := s;
+  if !any_todo(r) & ray[r].older & !ray[r].kept then
+    end_record(r);
+  end;
+end;
+
+procedure end_pass(r : ray_t);
+begin
+  if !any_todo(r) & ray[r].pass = PASS_LOOKUP then
+    if ray[r].waits then
+      ray[r].pass := PASS_MISS;
+    elsif any_pending(r) then
+      ray[r].pass := PASS_REPLAY;
+    else
+      ray[r].pass := PASS_HIT;
+    end;
+  end;
+end;
+
+procedure lane_served(r : ray_t; i : lane_t);
+begin
+  ray[r].lane[i].blocked := false;
+  if !any_blocked(r) then
+    stop_seeking(r);
+  end;
+end;
+
+-- A new wait that meets a record still held is not recorded. On a filled
+-- record the ray is woken at once to look up again. On a live one it parks
+-- there, and a record of an earlier group met before the last pass is kept
+-- through that pass, because its fill is then the ray's only wake-up.
+procedure new_wait(r : ray_t; m : mshr_t);
+begin
+  if has_record(r) then
+    if record_filled(r) then
+      ray[r].flag := true;
+    elsif any_todo(r) & ray[r].older & KEEP_MET_RECORD then
+      ray[r].kept := true;
+    end;
+  else
+    mshr[m].waiters[r] := true;
+    ray[r].older       := false;
+  end;
+  ray[r].waits := true;
+end;
+
+procedure lookup_no_way(r : ray_t; i : lane_t);
+begin
+  if owner.valid & owner.ray = r then
+    owner.known   := true;
+    owner.blocked := true;
+  elsif !owner.valid & !any_way_waiter_but(r) then
+    start_turn(r);
+    owner.valid   := true;
+    owner.known   := true;
+    owner.ray     := r;
+    owner.armed   := false;
+    owner.blocked := false;
+    owner.full    := false;
+  end;
+  ray[r].lane[i].pending := true;
+  ray[r].lane[i].blocked := true;
+  ray[r].seeking         := true;
+  ray[r].way             := true;
+  ray[r].waits           := true;
+end;
+
+procedure allocate(r : ray_t; i : lane_t; m : mshr_t; w : way_t);
+begin
+  assert !fill[m].busy "MSHR allocated with an earlier fill outstanding";
+  assert ray[r].resv != RESV_NONE | !any_full_waiter()
+         "MSHR allocated past a full-file waiter";
+  lane_served(r, i);
+  if ray[r].resv != RESV_NONE then
+    cover "reserved MSHR allocated" true;
+    mshr[m].reserved := false;
+    undefine mshr[m].owner;
+    ray[r].resv := RESV_NONE;
+  end;
+  clear_line(w);
+  mshr[m].state := MSHR_LIVE;
+  mshr[m].slot  := ray[r].lane[i].slot;
+  mshr[m].way   := w;
+  fill[m].busy  := true;
+  fill[m].stale := false;
+  ray[r].lane[i].pending := true;
+  new_wait(r, m);
+end;
+
+-- A pass group returns with the outcome of its passes. A lane that waits
+-- parks the ray unless it was woken meanwhile.
+procedure return_group(r : ray_t; finish : boolean);
+begin
+  switch ray[r].pass
+  case PASS_HIT:
+    clear_lanes(r);
+    if finish then
+      ray[r].state := RAY_DONE;
+    else
+      ray[r].state := RAY_READY;
+    end;
+  case PASS_ERROR, PASS_ABORT:
+    clear_lanes(r);
+    ray[r].state := RAY_DONE;
+  case PASS_REPLAY:
+    ray[r].state := RAY_READY;
+  case PASS_MISS:
+    if ray[r].flag then
+      cover "wake-up held over a return" true;
+      ray[r].state := RAY_READY;
+    else
+      ray[r].state := RAY_PARKED;
+    end;
+  end;
+  ray[r].flag  := false;
+  ray[r].pass  := PASS_LOOKUP;
+  ray[r].waits := false;
+  ray[r].older := false;
+  ray[r].kept  := false;
+
+  if ray[r].resv = RESV_ISSUED then
+    release(r);
+  end;
+
+  if turn_ends(r) then
+    end_turn();
+  elsif owner.valid & owner.ray = r & owner.armed then
+    owner.armed   := false;
+    owner.blocked := false;
+  end;
+end;
+
+procedure free_slot(r : ray_t);
+begin
+  for m : mshr_t do
+    mshr[m].waiters[r] := false;
+    if mshr[m].reserved & mshr[m].owner = r then
+      mshr[m].reserved := false;
+      undefine mshr[m].owner;
+    end;
+  end;
+  clear_lanes(r);
+  ray[r].older := false;
+  ray[r].kept  := false;
+  ray[r].resv  := RESV_NONE;
+  ray[r].full  := false;
+  ray[r].way   := false;
+  ray[r].flag  := false;
+  ray[r].state := RAY_FREE;
+  stop_seeking(r);
+  if owner.valid & owner.ray = r then
+    end_turn();
+  end;
+end;
+
+procedure pick_owner(p : ray_t; armed : boolean);
+begin
+  start_turn(p);
+  owner.valid   := true;
+  owner.known   := false;
+  owner.ray     := p;
+  owner.armed   := armed;
+  owner.blocked := false;
+  owner.full    := false;
+  if EXACT_ROUND_ROBIN | any_way_waiter_but(p) then
+    way_last := p;
+  else
+    undefine way_last;
+  end;
+  wake(p);
+end;
+
+-- ============================================================================
 -- Start state
 -- ============================================================================
 
@@ -333,8 +656,10 @@ begin
   for r : ray_t do
     ray[r].state   := RAY_FREE;
     ray[r].pass    := PASS_LOOKUP;
-    ray[r].pending := false;
-    undefine ray[r].slot;
+    clear_lanes(r);
+    ray[r].waits   := false;
+    ray[r].older   := false;
+    ray[r].kept    := false;
     ray[r].flag    := false;
     ray[r].aborted := false;
     ray[r].full    := false;
@@ -366,7 +691,7 @@ begin
   owner.full    := false;
   undefine full_last;
   undefine way_last;
-  abort_armed := true;
+  abort_armed := ABORT_ONCE;
   drain       := false;
 end;
 
@@ -381,8 +706,7 @@ ruleset r : ray_t do
   ==>
   begin
     ray[r].state   := RAY_READY;
-    ray[r].pending := false;
-    undefine ray[r].slot;
+    clear_lanes(r);
     ray[r].aborted := false;
   end;
 
@@ -390,37 +714,16 @@ ruleset r : ray_t do
     ray[r].state = RAY_READY & ray[r].aborted
   ==>
   begin
-    ray[r].state := RAY_FLIGHT;
-    ray[r].pass  := PASS_ABORT;
-    ray[r].full  := false;
-    ray[r].way   := false;
-    if owner.valid & owner.ray = r then
-      owner.full := false;
-    end;
-    arm_owner(r);
-    unpin(r);
-    stop_seeking(r);
-    if ray[r].resv = RESV_GRANTED then
-      ray[r].resv := RESV_ISSUED;
-    end;
+    issue_aborted(r);
   end;
 
-  ruleset s : slot_t do
+  ruleset two : boolean do
     rule "issue"
       ray[r].state = RAY_READY & !ray[r].aborted &
-      (ray[r].pending -> ray[r].slot = s)
+      (two -> (LANE_COUNT > 1 & !any_pending(r)))
     ==>
     begin
-      ray[r].state   := RAY_FLIGHT;
-      ray[r].pass    := PASS_LOOKUP;
-      ray[r].pending := true;
-      ray[r].slot    := s;
-      ray[r].full    := false;
-      ray[r].way     := false;
-      arm_owner(r);
-      if ray[r].resv = RESV_GRANTED then
-        ray[r].resv := RESV_ISSUED;
-      end;
+      issue(r, two);
     end;
   end;
 
@@ -431,40 +734,7 @@ ruleset r : ray_t do
       ((drain & ray[r].pass = PASS_HIT) -> finish)
     ==>
     begin
-      switch ray[r].pass
-      case PASS_HIT:
-        ray[r].pending := false;
-        undefine ray[r].slot;
-        if finish then
-          ray[r].state := RAY_DONE;
-        else
-          ray[r].state := RAY_READY;
-        end;
-      case PASS_ERROR, PASS_ABORT:
-        ray[r].pending := false;
-        undefine ray[r].slot;
-        ray[r].state   := RAY_DONE;
-      case PASS_MISS:
-        if ray[r].flag then
-          cover "wake-up held over a return" true;
-          ray[r].state := RAY_READY;
-        else
-          ray[r].state := RAY_PARKED;
-        end;
-      end;
-      ray[r].flag := false;
-      ray[r].pass := PASS_LOOKUP;
-
-      if ray[r].resv = RESV_ISSUED then
-        release(r);
-      end;
-
-      if turn_ends(r) then
-        end_turn();
-      elsif owner.valid & owner.ray = r & owner.armed then
-        owner.armed   := false;
-        owner.blocked := false;
-      end;
+      return_group(r, finish);
     end;
   end;
 
@@ -472,22 +742,7 @@ ruleset r : ray_t do
     ray[r].state = RAY_DONE
   ==>
   begin
-    for m : mshr_t do
-      mshr[m].waiters[r] := false;
-      if mshr[m].reserved & mshr[m].owner = r then
-        mshr[m].reserved := false;
-        undefine mshr[m].owner;
-      end;
-    end;
-    ray[r].resv  := RESV_NONE;
-    ray[r].full  := false;
-    ray[r].way   := false;
-    ray[r].flag  := false;
-    ray[r].state := RAY_FREE;
-    stop_seeking(r);
-    if owner.valid & owner.ray = r then
-      end_turn();
-    end;
+    free_slot(r);
   end;
 
 end;
@@ -496,83 +751,96 @@ end;
 -- Lookup
 -- ============================================================================
 
-ruleset r : ray_t do
+ruleset r : ray_t; i : lane_t; s : slot_t do
 
   ruleset w : way_t do
     rule "lookup hit"
-      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
-      line[w].valid & line[w].slot = ray[r].slot
+      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
+      (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
+      line[w].valid & line[w].slot = s
     ==>
     begin
-      unpin(r);
-      stop_seeking(r);
+      begin_pass(r, i, s);
+      lane_served(r, i);
       if line[w].failed then
-        cover "error line hit" true;
+        for j : lane_t do
+          ray[r].lane[j].todo := false;
+        end;
         ray[r].pass := PASS_ERROR;
       else
         assert !line[w].stale "stale data served after an invalidate";
-        ray[r].pass := PASS_HIT;
+        ray[r].lane[i].pending := false;
+        undefine ray[r].lane[i].slot;
+        end_pass(r);
       end;
+    end;
+
+    -- A lane that hit and replays for a bank entry or a fill beat keeps the
+    -- ray's record of an earlier group through the group and wakes the ray
+    -- at once, so a pinned ray never parks. Replays of rays without such a
+    -- record are left out to save states.
+    rule "lookup hit, replayed"
+      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
+      (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
+      line[w].valid & line[w].slot = s & !line[w].failed &
+      ray[r].older & has_record(r)
+    ==>
+    begin
+      ray[r].kept := true;
+      ray[r].flag := true;
+      begin_pass(r, i, s);
+      lane_served(r, i);
+      ray[r].lane[i].pending := true;
+      end_pass(r);
     end;
   end;
 
   ruleset m : mshr_t do
     rule "lookup merge"
-      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
-      !line_hit(ray[r].slot) &
-      mshr[m].state = MSHR_LIVE & mshr[m].slot = ray[r].slot
+      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
+      (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
+      !line_hit(s) & mshr[m].state = MSHR_LIVE & mshr[m].slot = s
     ==>
     begin
-      unpin(r);
-      stop_seeking(r);
-      mshr[m].waiters[r] := true;
-      ray[r].pass := PASS_MISS;
+      begin_pass(r, i, s);
+      lane_served(r, i);
+      ray[r].lane[i].pending := true;
+      new_wait(r, m);
+      end_pass(r);
     end;
 
     ruleset w : way_t do
       rule "lookup primary miss"
-        ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
-        !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
+        ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
+        (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
+        !line_hit(s) & !mshr_match(s) &
         may_allocate(r, m) & !way_held(w) & !held_for_owner(r)
       ==>
       begin
-        assert !fill[m].busy "MSHR allocated with an earlier fill outstanding";
-        assert ray[r].resv != RESV_NONE | !any_full_waiter()
-               "MSHR allocated past a full-file waiter";
-        unpin(r);
-        stop_seeking(r);
-        if ray[r].resv != RESV_NONE then
-          cover "reserved MSHR allocated" true;
-          mshr[m].reserved := false;
-          undefine mshr[m].owner;
-          ray[r].resv := RESV_NONE;
-        end;
-        clear_line(w);
-        mshr[m].state := MSHR_LIVE;
-        mshr[m].slot  := ray[r].slot;
-        mshr[m].way   := w;
-        mshr[m].waiters[r] := true;
-        fill[m].busy  := true;
-        fill[m].stale := false;
-        ray[r].pass   := PASS_MISS;
+        begin_pass(r, i, s);
+        allocate(r, i, m, w);
+        end_pass(r);
       end;
     end;
   end;
 
   rule "lookup full file"
-    ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
-    !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
+    ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
+    (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
+    !line_hit(s) & !mshr_match(s) &
     !exists m : mshr_t do may_allocate(r, m) end
   ==>
   begin
     assert ray[r].resv = RESV_NONE "reserved MSHR not found";
-    unpin(r);
+    begin_pass(r, i, s);
     if OWNER_KEEPS_TURN & owner.valid & owner.ray = r then
       owner.blocked := true;
       owner.full    := true;
     end;
-    ray[r].full := true;
-    ray[r].pass := PASS_MISS;
+    ray[r].lane[i].pending := true;
+    ray[r].full  := true;
+    ray[r].waits := true;
+    end_pass(r);
   end;
 
   -- With every way of the set held by a live or filled MSHR there is no
@@ -580,30 +848,81 @@ ruleset r : ray_t do
   -- The set is also held for its owner against other rays. A ray that fails
   -- while no ray waits for a way becomes owner at once.
   rule "lookup with no victim way"
-    ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP &
-    !line_hit(ray[r].slot) & !mshr_match(ray[r].slot) &
-    (exists n : mshr_t do may_allocate(r, n) end) &
-    ((forall w : way_t do way_held(w) end) | held_for_owner(r))
+    ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
+    (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
+    misses(r, s) & (set_held() | held_for_owner(r))
   ==>
   begin
-    unpin(r);
-    if owner.valid & owner.ray = r then
-      owner.known   := true;
-      owner.blocked := true;
-    elsif !owner.valid & !any_way_waiter_but(r) then
-      start_turn(r);
-      owner.valid   := true;
-      owner.known   := true;
-      owner.ray     := r;
-      owner.armed   := false;
-      owner.blocked := false;
-      owner.full    := false;
-    end;
-    ray[r].seeking := true;
-    ray[r].way     := true;
-    ray[r].pass    := PASS_MISS;
+    begin_pass(r, i, s);
+    lookup_no_way(r, i);
+    end_pass(r);
   end;
 
+end;
+
+-- ============================================================================
+-- Cycle-level races
+-- ============================================================================
+
+-- Another ray's miss in the cycle in which the owner's turn ends. With the
+-- hold let go in that cycle the miss sees no owner, which is the order of
+-- the turn end before the lookup, so this rule is needed only for the hold of
+-- the start of the cycle. There the miss is held, and because no turn runs
+-- at the end of the cycle it claims the set although a way is free.
+ruleset o : ray_t; q : ray_t; i : lane_t; s : slot_t; finish : boolean do
+  rule "miss meets the hold in the cycle of a turn end"
+    !HOLD_RELEASED_AT_TURN_END & o != q &
+    ray[o].state = RAY_FLIGHT & ray[o].pass != PASS_LOOKUP & turn_ends(o) &
+    (finish -> ray[o].pass = PASS_HIT) &
+    ((drain & ray[o].pass = PASS_HIT) -> finish) &
+    ray[q].state = RAY_FLIGHT & ray[q].pass = PASS_LOOKUP & next_lane(q, i) &
+    (ray[q].lane[i].pending -> ray[q].lane[i].slot = s) &
+    misses(q, s) & !set_held() & held_for_owner(q)
+  ==>
+  begin
+    return_group(o, finish);
+    begin_pass(q, i, s);
+    lookup_no_way(q, i);
+    end_pass(q);
+  end;
+end;
+
+ruleset o : ray_t; q : ray_t; i : lane_t; s : slot_t do
+  rule "miss meets the hold in the cycle of a slot free"
+    !HOLD_RELEASED_AT_TURN_END & o != q &
+    ray[o].state = RAY_DONE & owner.valid & owner.ray = o &
+    ray[q].state = RAY_FLIGHT & ray[q].pass = PASS_LOOKUP & next_lane(q, i) &
+    (ray[q].lane[i].pending -> ray[q].lane[i].slot = s) &
+    misses(q, s) & !set_held() & held_for_owner(q)
+  ==>
+  begin
+    free_slot(o);
+    begin_pass(q, i, s);
+    lookup_no_way(q, i);
+    end_pass(q);
+  end;
+end;
+
+-- A pick that lands in the cycle in which the picked ray issues. The rule
+-- arms the turn for that group, which is the order of the pick before the
+-- issue, and with PICK_ARMS_AT_ISSUE false it leaves the group unarmed.
+ruleset p : ray_t; two : boolean do
+  rule "pick lands in the cycle of the picked ray's issue"
+    !owner.valid & ray[p].way & round_robin(p, way_last, false) &
+    ray[p].state = RAY_READY &
+    (two -> (!ray[p].aborted & LANE_COUNT > 1 & !any_pending(p)))
+  ==>
+  begin
+    pick_owner(p, false);
+    if ray[p].aborted then
+      issue_aborted(p);
+    else
+      issue(p, two);
+    end;
+    if !PICK_ARMS_AT_ISSUE then
+      owner.armed := false;
+    end;
+  end;
 end;
 
 -- ============================================================================
@@ -612,7 +931,7 @@ end;
 
 ruleset m : mshr_t; ok : boolean do
   rule "fill response"
-    fill[m].busy
+    fill[m].busy & (ERROR_FILLS | ok)
   ==>
   begin
     complete_fill(m, ok);
@@ -674,24 +993,14 @@ ruleset m : mshr_t do
   end;
 end;
 
+-- A pick names a ray that is still in the way mask. A pick of a ray that has
+-- left the mask is retried later, and the owner stays vacant until then.
 ruleset p : ray_t do
   rule "pick way owner"
     !owner.valid & ray[p].way & round_robin(p, way_last, false)
   ==>
   begin
-    start_turn(p);
-    owner.valid   := true;
-    owner.known   := false;
-    owner.ray     := p;
-    owner.armed   := false;
-    owner.blocked := false;
-    owner.full    := false;
-    if EXACT_ROUND_ROBIN | any_way_waiter_but(p) then
-      way_last := p;
-    else
-      undefine way_last;
-    end;
-    wake(p);
+    pick_owner(p, false);
   end;
 end;
 
@@ -721,7 +1030,9 @@ ruleset s : slot_t do
       if mshr[m].state = MSHR_FILLED & mshr[m].slot = s then
         cover "pinned line invalidated" pinned(m);
         for r : ray_t do
-          mshr[m].waiters[r] := false;
+          if mshr[m].waiters[r] then
+            drop_record(r, m);
+          end;
         end;
       end;
     end;
@@ -731,7 +1042,7 @@ end;
 -- Traffic can stop at any time. After that only replays, final passes, fills
 -- and frees run, so a liveness check cannot be met by help from new traffic.
 rule "stop traffic"
-  !drain
+  DRAIN_CHECK & !drain
 ==>
 begin
   drain := true;
@@ -754,7 +1065,6 @@ begin
     if ray[r].state != RAY_FREE then
       ray[r].aborted := true;
       if ray[r].state = RAY_PARKED then
-        cover "parked ray aborted" true;
         wake(r);
       end;
     end;
@@ -857,9 +1167,33 @@ cover "reserved ray blocked by the owner's hold"
     ray[r].way & ray[r].resv = RESV_ISSUED & owner.valid & owner.known & owner.ray != r
   end;
 
+-- Only groups of two passes meet a record before their last pass
+cover "first pass parks on a live record of an earlier group"
+  LANE_COUNT = 1 |
+  exists r : ray_t do
+    ray[r].kept & ray[r].waits & !ray[r].flag &
+    exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].waiters[r] end
+  end;
+
+cover "first pass waits beside a filled record of an earlier group"
+  LANE_COUNT = 1 |
+  exists r : ray_t do
+    ray[r].older & !ray[r].kept & ray[r].waits & ray[r].flag & any_todo(r) &
+    record_filled(r)
+  end;
+
+cover "record kept through a replayed hit"
+  exists r : ray_t do ray[r].kept & ray[r].flag & record_filled(r) end;
+
+cover "error line hit"
+  !ERROR_FILLS | exists r : ray_t do ray[r].pass = PASS_ERROR end;
+
+cover "aborted ray parks after the abort"
+  !ABORT_ONCE | exists r : ray_t do ray[r].aborted & ray[r].state = RAY_PARKED end;
+
 cover "ray slot reused while its old fill is outstanding"
   exists r : ray_t do exists m : mshr_t do
-    ray[r].state = RAY_READY & !ray[r].pending & fill[m].busy &
+    ray[r].state = RAY_READY & !any_pending(r) & fill[m].busy &
     !mshr[m].waiters[r]
   end end;
 
@@ -867,11 +1201,27 @@ cover "ray slot reused while its old fill is outstanding"
 -- Wake-up
 -- ============================================================================
 
+-- A parked ray needs an event that will come. A live record will see its
+-- fill or poison, and a full-file bit or the owner's flag a free or a
+-- release. A way waiter that does not own waits for the turn to end or for
+-- the pending pick, and a parked owner for a way given back, so every way of
+-- its set must be held.
 invariant "parked ray has a waker"
   forall r : ray_t do
     ray[r].state = RAY_PARKED ->
-      (ray[r].full | ray[r].way |
+      (ray[r].full | (owner.valid & owner.ray = r & owner.full) |
+       (ray[r].way & (!owner.valid | owner.ray != r | set_held())) |
        exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].waiters[r] end)
+  end;
+
+invariant "one wait record per ray"
+  forall r : ray_t do forall a : mshr_t do forall b : mshr_t do
+    (a != b & mshr[a].waiters[r]) -> !mshr[b].waiters[r]
+  end end end;
+
+invariant "kept record only in flight"
+  forall r : ray_t do
+    (ray[r].kept | ray[r].older) -> (ray[r].state = RAY_FLIGHT & has_record(r))
   end;
 
 invariant "pinned ray is not parked"
@@ -902,4 +1252,4 @@ invariant "waiter bits only for live rays"
 -- a ray in flight returned, every MSHR free and unreserved, an open MSHR
 -- reserved and a way owner picked all hold once drained, so this check
 -- implies those, which are left out to keep the run inside its limit.
-liveness "unit drains" quiescent();
+liveness "unit drains" !DRAIN_CHECK | quiescent();
