@@ -54,9 +54,9 @@ given back while the owner is vacant wakes nobody. A pick names a ray that
 is still in the way mask, so a pick of a ray that has left the mask is not
 landed and the owner stays vacant until a later pick (C5). An owner whose
 pass group finds the MSHR file full keeps its turn and waits in the
-full-file mask.
+full-file mask, flagged for the next open MSHR.
 
-Three races of one cycle are single rules, because they are decided by the
+Four races of one cycle are single rules, because they are decided by the
 state of the cycle and not by an order of two steps. The hold is let go in
 the cycle in which the owner's turn can end (C2), so another ray's miss in
 the cycle of the owner's turn-ending return or slot free sees no owner. That
@@ -65,7 +65,12 @@ with ``HOLD_RELEASED_AT_TURN_END`` false. The miss then sees the hold of the
 start of the cycle and, because no turn runs at the end of the cycle, claims
 the set with a way free. A pick that lands in the cycle in which the picked
 ray issues arms the turn for that group (C6), and a block of that group names
-the set. With ``PICK_ARMS_AT_ISSUE`` false the group is left unarmed.
+the set. With ``PICK_ARMS_AT_ISSUE`` false the group is left unarmed. A pass
+of a ray that already holds a reservation does not set the full-file flag
+(design review, O1). A flagged owner's pass that finds the file full in the
+cycle of its grant therefore leaves the flag clear, which is the order of
+the pass before the grant, and the rule is enabled only with
+``RESERVED_PASS_SETS_FLAG`` true, where that pass sets the flag again.
 
 1.2 Pipeline model
 ------------------
@@ -138,6 +143,13 @@ rays. With one way, two slots are enough to exhaust the set.
      - 1
      - 1
      - one abort, hold of the cycle start
+   * - chf_cache_protocol, old flag
+     - 2
+     - 2
+     - 2
+     - 1
+     - 1
+     - one abort, flag set beside a grant
    * - chf_cache_protocol, two passes
      - 2
      - 2
@@ -169,7 +181,13 @@ group finds the file full, and ``EXACT_ROUND_ROBIN`` to true. It must fail
 the bounded wait of a way waiter (section 6.6) and nothing else. The run
 with the held hold is also generated from the one-way run, with
 ``HOLD_RELEASED_AT_TURN_END`` false, and must fail the invariant "parked ray
-has a waker" (section 6.9).
+has a waker" (section 6.9). The run with the old flag is generated from the
+one-way run with ``RESERVED_PASS_SETS_FLAG`` and ``FLAGGED_OWNER_WOKEN``
+true and must fail the assertion "way owner reserved twice" (section
+6.12). The one-way run was
+also run once with ``PICK_ARMS_AT_ISSUE`` false and found no error (504,704
+states, 115 s), because the slot free still ends the turn. That run is not
+part of ``make model``.
 
 The two-pass run sets ``LANE_COUNT`` to 2, so that a record can be met
 before the last pass of a group. It has two slots and leaves out error fills
@@ -216,6 +234,11 @@ The message model leaves out the following:
   of events. The hold release of C2 is checked against a miss of another
   ray, but the owner's own block on another set and the move of the hold to
   that set are not, because the model has one set.
+- The wake-up of a flagged owner by a way given back while it waits on a
+  full file, except in the run with the old flag (``FLAGGED_OWNER_WOKEN``).
+  The design still wakes it, and its early pass finds the file full again
+  and leaves the flag set. With the wake-up the one-way run fails the
+  bounded wait (section 6.13).
 - The wake-up of the whole way mask by a way given back while no ray owns
   and no pick is pending. In the model a pick is pending whenever a ray
   waits for a way and nobody owns, so a way given back then wakes nobody,
@@ -226,9 +249,6 @@ The message model leaves out the following:
   runs only in the one-pass runs. An owner's group therefore never waits on
   an indirection line or misses on another brick line while its lane of the
   owned set is pending.
-- The wake-up of a flagged owner by a way given back while it waits on a
-  full file. The design still wakes it, and its early pass finds the file
-  full again and leaves the flag set.
 
 The pipeline model leaves out the following:
 
@@ -301,7 +321,8 @@ at least once.
        mask or in the full-file mask. In the message model the event must
        also be one that will come, so a parked way waiter is not the owner,
        or no ray owns and a pick is pending, or it is the owner and every way
-       of its set is held. A ray holds at most one wait record, and a record
+       of its set is held. A ray is reserved at most one MSHR. A ray holds
+       at most one wait record, and a record
        is marked as of an earlier group or kept only while its ray is in
        flight. No MSHR is allocated without a
        reservation while a ray is in the full-file mask. In the pipeline
@@ -370,32 +391,37 @@ of rule 26 and the races of section 1.1.
    * - chf_cache_protocol
      - 602,840
      - 3,789,917
-     - 156 s
+     - 174 s
      - No error
    * - chf_cache_protocol, one way
      - 498,432
      - 2,632,058
-     - 95 s
+     - 81 s
      - No error
    * - chf_cache_protocol, earlier turn rule
-     - 443,875
-     - 2,182,356
-     - 37 s
+     - 207,997
+     - 986,491
+     - 17 s
      - Bounded wait fails (section 6.6)
    * - chf_cache_protocol, held hold
-     - 11,154
-     - 44,874
-     - 1 s
+     - 7,774
+     - 29,325
+     - 0 s
      - Parked ray has a waker fails (section 6.9)
+   * - chf_cache_protocol, old flag
+     - 93,143
+     - 446,630
+     - 9 s
+     - Way owner reserved twice (section 6.12)
    * - chf_cache_protocol, two passes
      - 689,297
      - 3,883,230
-     - 110 s
+     - 208 s
      - No error
    * - chf_cache_protocol, released record
-     - 92,821
-     - 405,699
-     - 9 s
+     - 101,209
+     - 451,756
+     - 14 s
      - Parked ray has a waker fails (section 6.10)
    * - chf_cache_pipeline
      - 130,464
@@ -404,9 +430,10 @@ of rule 26 and the races of section 1.1.
      - No error
 
 Each run with an earlier rule stops at its counterexample, so its figures
-are those explored until then. Its two threads find the swap of
-section 6.6 along different traces from run to run (36 and 41 steps in two
-runs).
+are those explored until then. The two threads find each counterexample
+along different traces from run to run, for example 36 and 41 steps for
+the swap of section 6.6 and 21 and 38 steps for section 6.9, and the traces
+of section 6 are those of one run.
 
 Most of each other run is spent in the liveness check. The message model
 checks only the drain, which implies its other liveness properties (section
@@ -821,7 +848,7 @@ change, the property that failed and the length of the trace.
 --------------------------------------
 
 Message model with one way and ``HOLD_RELEASED_AT_TURN_END`` false,
-invariant "parked ray has a waker", 14 steps. W is the only way.
+invariant "parked ray has a waker", 21 steps. W is the only way.
 
 1. B misses s1 and allocates M1 on W, whose fill returns with an error. The
    abort marks B, its final pass ends it, and its slot is freed and taken by
@@ -873,3 +900,63 @@ were added, and the model was changed as follows.
    had joined the way mask, stopped its wait while it was still in the mask
    (8 steps). Such a ray now stays in the mask until its slot is freed, as
    in the design, and is no longer counted by the bounded wait.
+
+6.12 O1, flag set again beside the owner's grant
+------------------------------------------------
+
+Message model with one way and ``RESERVED_PASS_SETS_FLAG`` true, assertion
+"way owner reserved twice", 30 steps. W is the only way.
+
+1. A misses s0 and allocates M0 on W. B misses s1, finds W held and becomes
+   the set's owner.
+2. s0 is invalidated, so M0 is poisoned with its read outstanding and W is
+   given back. A is held by B's hold and joins the way mask, and B
+   allocates M1 on W, which ends B's turn.
+3. A is picked as owner. Its group finds the file full, because M0 and M1
+   are in use, so A keeps its turn and is flagged.
+4. M0's dropped fill returns and M0 frees, and its registered pick for A
+   has not landed yet. s1 is invalidated, M1 is poisoned and W is given back,
+   which wakes A, and A issues an early pass.
+5. M1's dropped fill returns. In one cycle M1 is reserved for A, which
+   clears the flag, and A's pass finds the file full and sets the flag
+   again.
+6. M0 is reserved for A as well, and A holds two reservations.
+
+The design gives no rule for this case (design review, O1), and
+chf_bcache_mshr asserts that a ray holds at most one reservation. With the
+rule that a pass of a reserved ray does not set the flag, the model finds no
+error. The test drives the flagged owner's early pass to the allocation
+stage in the cycle in which its reservation is granted and checks that the
+owner holds one reservation and allocates it.
+
+6.13 Way waiter passed while it is in flight
+--------------------------------------------
+
+One-way message model with ``FLAGGED_OWNER_WOKEN`` true, assertion "way
+waiter passed over by a second turn of a ray", 67 steps. W is the only way.
+The way-mask bound of the architecture (section 7.3) holds for a ray that
+stays in the way mask, and this trace breaks only the stricter bound of the
+model, which counts from the lookup that found no way.
+
+1. A's filled MSHR M0 keeps W without pins after s0 is invalidated. B misses
+   s1, finds W held and owns the set, and A's next lookup joins the way mask.
+2. M0 frees and B allocates on W, which ends its turn. A is picked, finds
+   the file full and is flagged. A way given back wakes the flagged A, its
+   early pass is reserved M0 and allocates it on W, and A's turn ends. B
+   finds W held and joins the way mask.
+3. M0's fill returns with an error while A's group is in flight, and s0 is
+   invalidated. A's next lookup finds W held by M0 and joins the way mask,
+   but the fill's wake-up makes it ready at its return, and it issues
+   again, which takes it out of the mask.
+4. M0 frees. B is picked and allocates on W, a first turn of B while A
+   waits. M0 fills again for B and s1 is invalidated.
+5. B's next lookup finds W held. The way mask is empty, because A is in
+   flight, so B becomes owner without a pick, a second turn of B while A
+   waits.
+
+Step 1 and step 3 rely on a filled MSHR that keeps its way after its
+invalidate, which the design frees at once (rule 14), and step 5 needs B's
+fill and two of its groups inside one group of A. The case therefore shows
+that a ray woken while in the way mask can be passed by a ray that joins the
+empty mask, and not that the design's bound fails. The wake-up stays off in
+the runs that must pass.

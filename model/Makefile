@@ -14,12 +14,14 @@ PROTOCOL := $(BUILD_DIR)/chf_cache_protocol
 ONE_WAY  := $(BUILD_DIR)/chf_cache_protocol_one_way
 OLD_TURN := $(BUILD_DIR)/chf_cache_protocol_old_turn
 HELD     := $(BUILD_DIR)/chf_cache_protocol_held_hold
+OLD_FLAG := $(BUILD_DIR)/chf_cache_protocol_old_flag
 TWO_PASS := $(BUILD_DIR)/chf_cache_protocol_two_pass
 RELEASED := $(BUILD_DIR)/chf_cache_protocol_released_record
 PIPELINE := $(BUILD_DIR)/chf_cache_pipeline
 
 PROTOCOL_RUNS := protocol-two-way protocol-one-way protocol-old-turn \
-                 protocol-held-hold protocol-two-pass protocol-released-record
+                 protocol-held-hold protocol-old-flag protocol-two-pass \
+                 protocol-released-record
 
 .PHONY: all protocol $(PROTOCOL_RUNS) pipeline clean
 
@@ -65,6 +67,15 @@ $(HELD).m: $(ONE_WAY).m
 	sed -e 's/^\(  HOLD_RELEASED_AT_TURN_END  *: \)true;/\1false;/' $< > $@
 	@grep -q '^  HOLD_RELEASED_AT_TURN_END  *: false;' $@ || { echo "HOLD_RELEASED_AT_TURN_END not found in $<"; exit 1; }
 
+# The one-way run again with the owner's flag set by a pass in the cycle of
+# its grant. The flagged owner must be woken by a way given back to issue
+# that pass.
+$(OLD_FLAG).m: $(ONE_WAY).m
+	sed -e 's/^\(  RESERVED_PASS_SETS_FLAG  *: \)false;/\1true;/' \
+	    -e 's/^\(  FLAGGED_OWNER_WOKEN  *: \)false;/\1true;/' $< > $@
+	@grep -q '^  RESERVED_PASS_SETS_FLAG  *: true;' $@ || { echo "RESERVED_PASS_SETS_FLAG not found in $<"; exit 1; }
+	@grep -q '^  FLAGGED_OWNER_WOKEN  *: true;' $@ || { echo "FLAGGED_OWNER_WOKEN not found in $<"; exit 1; }
+
 # Pass groups of two passes, which a ray's record can meet before the last
 # pass. Two slots, no error fills, no abort and no drain check keep the run
 # inside its limit.
@@ -82,7 +93,7 @@ $(RELEASED).m: $(TWO_PASS).m
 	sed -e 's/^\(  KEEP_MET_RECORD  *: \)true;/\1false;/' $< > $@
 	@grep -q '^  KEEP_MET_RECORD  *: false;' $@ || { echo "KEEP_MET_RECORD not found in $<"; exit 1; }
 
-$(PROTOCOL) $(ONE_WAY) $(OLD_TURN) $(HELD) $(TWO_PASS) $(RELEASED) $(PIPELINE): %: %.c
+$(PROTOCOL) $(ONE_WAY) $(OLD_TURN) $(HELD) $(OLD_FLAG) $(TWO_PASS) $(RELEASED) $(PIPELINE): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # ----------------------------------------------------------------------------
@@ -132,6 +143,9 @@ protocol-old-turn: $(OLD_TURN)
 
 protocol-held-hold: $(HELD)
 	$(call run_failing_model,invariant \"parked ray has a waker\" failed)
+
+protocol-old-flag: $(OLD_FLAG)
+	$(call run_failing_model,way owner reserved twice)
 
 protocol-two-pass: $(TWO_PASS)
 	$(run_model)

@@ -36,6 +36,17 @@ const
   -- longer turn but no fault that the model can see.
   PICK_ARMS_AT_ISSUE : true;
 
+  -- A pass of a ray that already holds a reservation does not set the
+  -- full-file flag. The Makefile runs the model with the flag set by the
+  -- owner's pass in the cycle of its grant and expects a second reservation.
+  RESERVED_PASS_SETS_FLAG : false;
+
+  -- A way given back also wakes an owner flagged on a full file, as in the
+  -- design. It is off except in the run with the old flag, because with it
+  -- the one-way run fails the bounded wait along a trace in which a filled
+  -- MSHR outlives its invalidate.
+  FLAGGED_OWNER_WOKEN : false;
+
   -- Error fills, the abort and the drain check can be left out of a run to
   -- save states. Without the drain check traffic never stops, and only the
   -- invariants, assertions and covers are checked.
@@ -295,13 +306,17 @@ begin
 end;
 
 -- A way given back wakes only the way owner. The other waiters stay parked
--- until they own, and while the owner is vacant nobody is woken.
+-- until they own, and while the owner is vacant nobody is woken. An owner
+-- flagged on a full file can be woken as well, and its early pass finds the
+-- file full again.
 procedure wake_way_waiters();
 begin
   if owner.valid then
     if ray[owner.ray].way then
       wake(owner.ray);
       ray[owner.ray].way := false;
+    elsif owner.full & FLAGGED_OWNER_WOKEN then
+      wake(owner.ray);
     end;
   end;
 end;
@@ -963,6 +978,7 @@ ruleset m : mshr_t; q : ray_t do
     round_robin(q, full_last, true)
   ==>
   begin
+    assert ray[q].resv = RESV_NONE "full-file waiter reserved twice";
     mshr[m].reserved := true;
     mshr[m].owner    := q;
     ray[q].full      := false;
@@ -976,6 +992,17 @@ ruleset m : mshr_t; q : ray_t do
   end;
 end;
 
+procedure reserve_owner(m : mshr_t);
+begin
+  assert ray[owner.ray].resv = RESV_NONE "way owner reserved twice";
+  mshr[m].reserved     := true;
+  mshr[m].owner        := owner.ray;
+  ray[owner.ray].full  := false;
+  ray[owner.ray].resv  := RESV_GRANTED;
+  owner.full           := false;
+  wake(owner.ray);
+end;
+
 -- A way owner that found the file full takes the next open MSHR, whether or
 -- not it is in the full-file mask at that time, and the pointer stays put
 ruleset m : mshr_t do
@@ -983,13 +1010,33 @@ ruleset m : mshr_t do
     mshr[m].state = MSHR_FREE & !mshr[m].reserved & owner.full
   ==>
   begin
-    assert ray[owner.ray].resv = RESV_NONE "way owner reserved twice";
-    mshr[m].reserved     := true;
-    mshr[m].owner        := owner.ray;
-    ray[owner.ray].full  := false;
-    ray[owner.ray].resv  := RESV_GRANTED;
-    owner.full           := false;
-    wake(owner.ray);
+    reserve_owner(m);
+  end;
+end;
+
+-- The flagged owner's pass finds the file full in the cycle in which its
+-- reservation is granted. The pass sees the file of the start of the cycle.
+-- With the flag left alone this is the order of the pass before the grant,
+-- so the rule is needed only for the pass that sets the flag again.
+ruleset m : mshr_t; i : lane_t; s : slot_t do
+  rule "owner's full-file pass in the cycle of its grant"
+    RESERVED_PASS_SETS_FLAG & owner.valid & owner.full &
+    mshr[m].state = MSHR_FREE & !mshr[m].reserved &
+    ray[owner.ray].state = RAY_FLIGHT & ray[owner.ray].pass = PASS_LOOKUP &
+    next_lane(owner.ray, i) &
+    (ray[owner.ray].lane[i].pending -> ray[owner.ray].lane[i].slot = s) &
+    !line_hit(s) & !mshr_match(s) &
+    !exists n : mshr_t do may_allocate(owner.ray, n) end
+  ==>
+  begin
+    begin_pass(owner.ray, i, s);
+    reserve_owner(m);
+    owner.blocked := true;
+    owner.full    := true;
+    ray[owner.ray].lane[i].pending := true;
+    ray[owner.ray].full  := true;
+    ray[owner.ray].waits := true;
+    end_pass(owner.ray);
   end;
 end;
 
