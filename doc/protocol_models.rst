@@ -56,7 +56,7 @@ landed and the owner stays vacant until a later pick (C5). An owner whose
 pass group finds the MSHR file full keeps its turn and waits in the
 full-file mask, flagged for the next open MSHR.
 
-Four races of one cycle are single rules, because they are decided by the
+Three races of one cycle are single rules, because they are decided by the
 state of the cycle and not by an order of two steps. The hold is let go in
 the cycle in which the owner's turn can end (C2), so another ray's miss in
 the cycle of the owner's turn-ending return or slot free sees no owner. That
@@ -71,6 +71,18 @@ of a ray that already holds a reservation does not set the full-file flag
 cycle of its grant therefore leaves the flag clear, which is the order of
 the pass before the grant, and the rule is enabled only with
 ``RESERVED_PASS_SETS_FLAG`` true, where that pass sets the flag again.
+
+A ray that holds a reservation allocates its reserved MSHR in every pass, a
+pass of a group issued before the grant included, so it never finds the file
+full, never joins the full-file mask or sets the owner's flag again and
+holds at most one reservation. With ``UNSERVED_LANE_KEEPS_TURN`` true, an
+owner's group with a lane of the owned set left unserved keeps the turn
+(design review, O7). With one set and one lane per pass the only such lane
+is a hit that replays. The one-way run with the option explored the same
+498,432 states as without it and missed the cover "owner keeps its turn on a
+replayed hit", because an owner with one pass per group never holds a record
+of an earlier group. O7 is therefore not checked, and a run with the option
+fails on that cover.
 
 1.2 Pipeline model
 ------------------
@@ -184,19 +196,18 @@ with the held hold is also generated from the one-way run, with
 has a waker" (section 6.9). The run with the old flag is generated from the
 one-way run with ``RESERVED_PASS_SETS_FLAG`` and ``FLAGGED_OWNER_WOKEN``
 true and must fail the assertion "way owner reserved twice" (section
-6.12). The one-way run was
-also run once with ``PICK_ARMS_AT_ISSUE`` false and found no error (504,704
-states, 115 s), because the slot free still ends the turn. That run is not
-part of ``make model``.
+6.12). The one-way run was also run once with ``PICK_ARMS_AT_ISSUE`` false
+and found no error (504,704 states, 115 s), because the slot free still
+ends the turn. That run is not part of ``make model``.
 
 The two-pass run sets ``LANE_COUNT`` to 2, so that a record can be met
 before the last pass of a group. It has two slots and leaves out error fills
 (``ERROR_FILLS``), the abort (``ABORT_ONCE``) and the drain check
 (``DRAIN_CHECK``), so traffic never stops and only the invariants,
-assertions and covers are checked. With the abort and error fills it passed
-2.4 million states in 290 s without finishing, and with the drain check it
-finished the search at 1.37 million states and was cut off in the liveness
-check. The run with the released record is generated from it with
+assertions and covers are checked. With the abort, error fills and drain
+check it passed 2.0 million states in 290 s without finishing, and 2.4
+million with one way. With the drain check alone it finished the search at
+1.37 million states and was cut off in the liveness check. The run with the released record is generated from it with
 ``KEEP_MET_RECORD`` false and must fail the invariant "parked ray has a
 waker" (section 6.10).
 
@@ -227,8 +238,7 @@ The message model leaves out the following:
   issue only after a reservation or a way given back woke it. The two-pass
   run has two ways and cannot exhaust its set, so there the record is met
   only after a full-file reservation, and the way owner is checked with one
-  pass per group. A hit that replays is placed only for a ray that holds a
-  record of an earlier group, and the replays of rule 10 are not stepped.
+  pass per group. Other replays of rule 10 are not stepped.
 - Races of two events in one cycle other than the three of section 1.1.
   Every other step is atomic, so the model checks both orders of each pair
   of events. The hold release of C2 is checked against a miss of another
@@ -244,11 +254,14 @@ The message model leaves out the following:
   waits for a way and nobody owns, so a way given back then wakes nobody,
   which is the harder case for the liveness checks.
 - The turn end of a pass group with lanes on other sets or in the
-  indirection cache (design review, G2). The model has one set and one
-  cache, so every lane of the owner is on the owned set, and the way owner
-  runs only in the one-pass runs. An owner's group therefore never waits on
-  an indirection line or misses on another brick line while its lane of the
-  owned set is pending.
+  indirection cache (design review, G2, O2 and O7). The model has one set
+  and one cache, so every lane of the owner is on the owned set, and the way
+  owner runs only in the one-pass runs. An owner's group therefore never
+  waits on an indirection line or replays behind an allocation for a line of
+  another set while its lane of the owned set is pending, which is the case
+  of O7. Every allocation is in the owned set, so a reservation never serves
+  the owner's indirection line (O2), and the pin of that line is not
+  modelled.
 
 The pipeline model leaves out the following:
 
@@ -372,12 +385,16 @@ error, deadlock, unmet liveness property or unhit cover, on a missing rumur,
 and when it passes the 300 s limit. The runs with an earlier rule instead
 fail unless the verifier stops on the property named in section 2.
 
-The results below were measured with ``nice -n 10 make model`` on an
-8-thread host with rumur 2025.02.02, while other jobs loaded the host to
-more than twice its thread count, so the run times are long. They include
+The results below were measured with ``nice -n 10 make -C model protocol``
+and ``nice -n 10 make -C model pipeline`` on an 8-thread host with rumur
+2025.02.02, while other jobs loaded the host to more than twice its thread
+count, so the run times are long. They include
 the registered picks, the vacant owner, rule 27 with the owner's
 reservation ahead of the round-robin, the kept record and conflict wake-up
-of rule 26 and the races of section 1.1.
+of rule 26 and the races of section 1.1. With generating and compiling the
+verifiers, the ``protocol`` target took 675 s and 531 s in two runs and the
+``pipeline`` target about 95 s. The two-pass run took 208 s and 91 s in
+those runs, which is the run nearest to the limit.
 
 .. list-table::
    :header-rows: 1

@@ -47,6 +47,11 @@ const
   -- MSHR outlives its invalidate.
   FLAGGED_OWNER_WOKEN : false;
 
+  -- An owner's group with a lane of the owned set left unserved keeps the
+  -- turn. With one set and one lane per pass the only such lane is a hit
+  -- that replays.
+  UNSERVED_LANE_KEEPS_TURN : false;
+
   -- Error fills, the abort and the drain check can be left out of a run to
   -- save states. Without the drain check traffic never stops, and only the
   -- invariants, assertions and covers are checked.
@@ -803,6 +808,9 @@ ruleset r : ray_t; i : lane_t; s : slot_t do
     begin
       ray[r].kept := true;
       ray[r].flag := true;
+      if UNSERVED_LANE_KEEPS_TURN & owner.valid & owner.ray = r then
+        owner.blocked := true;
+      end;
       begin_pass(r, i, s);
       lane_served(r, i);
       ray[r].lane[i].pending := true;
@@ -1231,6 +1239,11 @@ cover "first pass waits beside a filled record of an earlier group"
 
 cover "record kept through a replayed hit"
   exists r : ray_t do ray[r].kept & ray[r].flag & record_filled(r) end;
+
+cover "owner keeps its turn on a replayed hit"
+  !UNSERVED_LANE_KEEPS_TURN |
+  (owner.valid & owner.blocked & ray[owner.ray].kept & ray[owner.ray].flag &
+   !ray[owner.ray].full & !ray[owner.ray].way);
 
 cover "error line hit"
   !ERROR_FILLS | exists r : ray_t do ray[r].pass = PASS_ERROR end;
