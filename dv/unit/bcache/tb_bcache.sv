@@ -37,6 +37,14 @@ module tb_bcache;
   localparam int BURST_END = 900;
   localparam int BURST_RAYS = 12;
 
+  // Directed end: one brick of epoch 0 whose fill is held across a commit
+  // that invalidates it, so the next miss needs a second MSHR beside it
+  localparam int POISON_SLOT = SHARED_SLOTS + OWN_SLOTS - 1;
+  localparam int POISON_ENTRY = TABLE_ENTRIES - 1;
+  localparam int POISON_HOLD = 3000;
+  localparam int POISON_LATENCY = 20;
+  localparam int POISON_LIMIT = 12000;
+
   // ==========================================================================
   // Device under test
   // ==========================================================================
@@ -423,6 +431,8 @@ module tb_bcache;
     logic [15:0]          error;
   } response_t;
 
+  bit        directed;
+  bit        poison_held;
   response_t responses      [$];
   int        beat_slot      [2];
   bit        tag_busy       [2] [MSHRS];
@@ -452,6 +462,7 @@ module tb_bcache;
     response.ready = cycle +
         ($urandom_range(0, 9) == 0 ? $urandom_range(150, 400) : $urandom_range(3, 90));
     if (cycle < BURST_END) response.ready = cycle + 300;
+    if (directed) response.ready = cycle + POISON_LATENCY;
     response.error = '0;
     response.data  = '0;
     // A draining epoch sees slow memory, so its fills outlive its rays
@@ -484,7 +495,11 @@ module tb_bcache;
       end
       outstanding_gen[0][response.key] = response.gen;
       response.data = brick_image(response.key, slot_version[response.key]);
-      if ($urandom_range(0, 99) < 3) response.error[$urandom_range(0, 15)] = 1'b1;
+      if (directed && slot == POISON_SLOT && !poison_held) begin
+        response.ready = cycle + POISON_HOLD;
+        poison_held = 1'b1;
+      end
+      if (!directed && $urandom_range(0, 99) < 3) response.error[$urandom_range(0, 15)] = 1'b1;
     end else begin
       int t;
       response.beats = 1;
@@ -501,7 +516,7 @@ module tb_bcache;
       end
       outstanding_gen[1][response.key] = response.gen;
       response.data[DATA_W-1:0] = line_image(request.addr);
-      if ($urandom_range(0, 99) < 3) response.error[0] = 1'b1;
+      if (!directed && $urandom_range(0, 99) < 3) response.error[0] = 1'b1;
     end
     for (int b = 0; b < 16; b++) begin
       if (response.error[b]) response.data[DATA_W*b+:DATA_W] = ~response.data[DATA_W*b+:DATA_W];
@@ -924,6 +939,105 @@ module tb_bcache;
     commits++;
   endtask
 
+  // ==========================================================================
+  // Directed poison phase
+  // ==========================================================================
+
+  int poison_start;
+
+  function automatic bit poison_late();
+    return cycle - poison_start >= POISON_LIMIT;
+  endfunction
+
+  // Commit of epoch 0 with one invalidate, the table lines renewed as in
+  // start_commit
+  task automatic poison_commit();
+    epoch_open[0] = 1'b0;
+    for (int i = 0; i < TABLE_ENTRIES / 16; i++) begin
+      line_gen[0][i]++;
+      line_error_ok[0][i] = 1'b0;
+    end
+    inval_list = '0;
+    inval_list[0].valid = 1'b1;
+    inval_list[0].slot = atlas_slot_t'(POISON_SLOT);
+    slot_version[POISON_SLOT]++;
+    slot_gen[POISON_SLOT]++;
+    slot_error_ok[POISON_SLOT] = 1'b0;
+    token_start = cycle + 24;
+    token_epoch = 0;
+    token_left = INVALS;
+    commits++;
+    while (!epoch_open[0] && !poison_late()) @(posedge clk);
+  endtask
+
+  // One ray of epoch 0 on the poison entry, one step long
+  task automatic poison_ray(output int r);
+    r = -1;
+    while (r < 0 && !poison_late()) begin
+      @(posedge clk);
+      for (int k = 0; k < RAYS && r < 0; k++) begin
+        if (ray_state[k] == RAY_FREE && ray_free_at[k] <= cycle) r = k;
+      end
+    end
+    if (r < 0) return;
+    ray_state[r] = RAY_READY;
+    ray_epoch[r] = 0;
+    ray_steps[r] = 1;
+    ray_abort[r] = 1'b0;
+    ray_count[r] = 1;
+    ray_cand[r][0] = random_cand(0);
+    ray_cand[r][0].outside = 1'b0;
+    ray_cand[r][0].ind_index = POISON_ENTRY;
+    ray_pending[r] = 8'h1;
+    admitted++;
+  endtask
+
+  task automatic poison_phase();
+    int first;
+    int second;
+    int earlier;
+    bit busy;
+    directed = 1'b1;
+    poison_start = cycle;
+    earlier = cover_fresh_beside_poisoned;
+
+    // Cold slot behind a renewed entry
+    table_entry[0][POISON_ENTRY] = {1'b1, 15'(POISON_SLOT)};
+    poison_commit();
+
+    // Miss with its fill held, then abort the parked ray
+    poison_ray(first);
+    while (first >= 0 && !(poison_held && ray_state[first] == RAY_PARKED) && !poison_late()) begin
+      @(posedge clk);
+    end
+    if (first >= 0 && ray_state[first] == RAY_PARKED) begin
+      ray_abort[first] = 1'b1;
+      ray_state[first] = RAY_READY;
+      aborted++;
+    end
+    while (first >= 0 && ray_state[first] != RAY_FREE && !poison_late()) @(posedge clk);
+
+    // The invalidate meets the held fill, and a new ray misses the slot
+    poison_commit();
+    poison_ray(second);
+    while (second >= 0 && ray_state[second] != RAY_FREE && !poison_late()) @(posedge clk);
+
+    // Held fill returns
+    busy = 1'b1;
+    while (busy && !poison_late()) begin
+      @(posedge clk);
+      busy = token_left != 0 || !idle;
+      for (int r = 0; r < RAYS; r++) begin
+        if (ray_state[r] != RAY_FREE) busy = 1'b1;
+      end
+    end
+    directed = 1'b0;
+    if (poison_late()) fail("directed poison phase did not finish");
+    if (cover_fresh_beside_poisoned == earlier) begin
+      fail("directed poison phase met no fresh MSHR beside the poisoned one");
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -937,6 +1051,8 @@ module tb_bcache;
     token_start = 0;
     token_epoch = 0;
     traffic = 1'b1;
+    directed = 1'b0;
+    poison_held = 1'b0;
     phase_epoch = 0;
     phase_start = 0;
     stat_lookups = 0;
@@ -1275,9 +1391,9 @@ module tb_bcache;
       end
 
       // Aborts wake a parked ray, which then leaves with a finish pass
-      if ($urandom_range(
+      if (!directed && ($urandom_range(
               0, 299
-          ) == 0 || (cycle % 4 == 0 && (epoch_drain[0] || epoch_drain[1]))) begin
+          ) == 0 || (cycle % 4 == 0 && (epoch_drain[0] || epoch_drain[1])))) begin
         int start;
         start = $urandom_range(0, RAYS - 1);
         for (int k = 0; k < RAYS; k++) begin
@@ -1422,6 +1538,7 @@ module tb_bcache;
       if (!idle) busy = 1'b1;
     end
     if (busy) fail("rays or fills still busy at the end of the drain");
+    else poison_phase();
     $display("admitted %0d finished %0d aborted %0d commits %0d", admitted, finished, aborted,
              commits);
     $display("lookups %0d hits %0d misses %0d conflicts %0d fills %0d", stat_lookups, stat_hits,
