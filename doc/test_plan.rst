@@ -434,7 +434,19 @@ where both candidates are unselected and their box bounds are within the
 blend radius of each other. Besides the scoreboard's check of every result,
 the test predicts every ray again with one box floor and requires, in the
 full build, that some result differs and that some ray ends in SHADOW only
-under the two-floor rule. In the stripped build no result may differ.
+under the two-floor rule. In the stripped build no result may differ. Its
+margins break the margin rule of a blending epoch on purpose, which the
+test allows before it places the spheres.
+
+Every run of the cache unit bench ``dv/unit/bcache`` ends with a directed
+phase after the random traffic has drained, so that the cover point of a
+fresh MSHR beside a poisoned one does not depend on the seed or on the
+build. A ray of epoch 0 misses a cold brick whose fill is held for 3,000
+cycles and is aborted once parked. The next commit of epoch 0 invalidates
+that brick while its fill is in flight, and a new ray on the same entry must
+then allocate a second MSHR for it. Memory answers every other read of the
+phase after 20 cycles without errors. The phase fails if the cover point
+does not rise in it or if it does not drain within 12,000 cycles.
 
 The unit bench ``dv/unit/owner`` drives chf_bcache_waiters at its ports
 with four cases of ``bcache_owner_case``. Case 9 has an owner whose pass
