@@ -612,7 +612,12 @@ ratio of two counters can be off by a few events, and a hit rate can read
 slightly above 1.
 
 The regression runs ``perf`` and ``commit_perf`` with ``+short`` at 600 and
-800 rays, and ``make perf`` runs them at 4,096 rays. The short window of
+800 rays, and ``make perf`` runs them at 4,096 rays. ``make perf`` prints
+the METRIC and TARGET lines of every run, each followed by its test and
+seed. It also runs ``commit_many_jobs`` and ``commit_many_jobs_abort``
+(seed 1), whose ``commit_latency`` is the cycles from the COMMIT write's
+response to the first admission under the new epoch, with a target of at
+most 16. The short window of
 ``commit_perf`` spans 1,000 cycles around the commit, so its throughput ratio
 is printed as a METRIC line. The regression checks that target on
 ``overlap_commit`` (section 5.1).

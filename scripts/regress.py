@@ -24,6 +24,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_CFLAGS = ["--output-groups", "0"]
 
 coverage = False
+perf = False
 compile_timeout = 1800
 runtime_lock = threading.Lock()
 
@@ -137,6 +138,12 @@ def check_run(binary, seed, plusargs, log, timeout, post, group):
     if status is None:
         return f"time-out after {timeout} s"
     lines = log.read_text(errors="replace").splitlines()
+    if perf:
+        # Figures of a performance run go to the console, named by their run
+        test = next((arg.split("=", 1)[1] for arg in plusargs if arg.startswith("+test=")), "-")
+        for line in lines:
+            if line.startswith(("METRIC", "TARGET")):
+                print(f"{line} [{test} seed {seed}]", flush=True)
     if status != 0:
         return f"exit code {status}"
     for marker in ("TEST FAILED", "%Error", "%Fatal"):
@@ -286,7 +293,7 @@ def execute(plan, jobs, timeout):
 
 
 def main():
-    global BUILD, compile_timeout, coverage
+    global BUILD, compile_timeout, coverage, perf
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", help="run one unit test directory")
     parser.add_argument("--top", help="run one top-level test")
@@ -316,6 +323,7 @@ def main():
             raise SystemExit(f"dv/unit/{args.unit} does not exist")
         plan = unit_plan(args.unit)
     elif args.perf:
+        perf = True
         plan = top_plan([args.build], top_tests("perf.list"))
     elif args.list:
         plan = top_plan(TOP_BUILDS, top_tests(args.list))
