@@ -434,9 +434,7 @@ where both candidates are unselected and their box bounds are within the
 blend radius of each other. Besides the scoreboard's check of every result,
 the test predicts every ray again with one box floor and requires, in the
 full build, that some result differs and that some ray ends in SHADOW only
-under the two-floor rule. In the stripped build no result may differ. Its
-margins break the margin rule of a blending epoch on purpose, which the
-test allows before it places the spheres.
+under the two-floor rule. In the stripped build no result may differ.
 
 Every run of the cache unit bench ``dv/unit/bcache`` ends with a directed
 phase after the random traffic has drained, so that the cover point of a
@@ -753,7 +751,15 @@ with a margin of 0.04, so that a ray 0.05 to 0.1 above their tops lies in the
 fillet between them while neither candidate is selected. Its expect lines
 take the two smallest box bounds of the unselected candidates (F1 and F2)
 into the blend, as the models do. Without blending both rules give the same
-distance, so the stripped build passes.
+distance, so the stripped build passes. The margin of 0.04 is below the
+blend depth of R / 4, which breaks the margin rule of a blending epoch
+(interface specification, section 4.6) on purpose, and the header line
+``# allow margin_rule`` says so. ``bake_scene.py`` checks every instance
+margin of a blending epoch against floor(R * R * Q / 2^32) + floor(E * TMAX
+/ 2^16) for the largest TMAX of the epoch's rays. It refuses to bake a
+recipe that breaks the rule unless the recipe allows it, and its ``--check``
+option fails on a case file that breaks it without that header line. Of the
+baked cases only ``fillet.scene`` breaks it.
 
 ``dv/scripts/compare_vis.py`` checks a dump against the integer model bit for
 bit and measures visibility against the float64 model. It prints every ray

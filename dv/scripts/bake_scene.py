@@ -24,6 +24,10 @@ LIST_BASE   = 0x0200_0000
 RESULT_BASE = 0x0300_0000
 JOB_STRIDE  = 0x0010_0000
 
+# Header line of a case that breaks the margin rule of a blending epoch on
+# purpose. --check reads it, and the scene parsers skip it as a comment.
+ALLOW_MARGIN_BREAK = "# allow margin_rule"
+
 CELLS       = 7
 SAMPLES     = 8
 PRESENT     = 0x8000
@@ -548,6 +552,7 @@ class SceneBuilder:
         self.blend_radius = 0.0
         self.slot_base = 0
         self.report_selection = False
+        self.margin_rule_broken = False
 
     def asset(self, shape, cell, dist_scale, tight=False):
         asset = Asset(shape, cell, dist_scale, self.rng, tight)
@@ -639,6 +644,9 @@ class SceneBuilder:
         problems = box_problems(model_scene)
         if problems:
             raise SystemExit("box cuts the baked geometry: " + "; ".join(problems))
+        problems = margin_problems(model_scene)
+        if problems and not self.margin_rule_broken:
+            raise SystemExit("margin rule of a blending epoch broken: " + "; ".join(problems))
         lines = []
         statuses = Counter()
         events = Counter()
@@ -663,11 +671,32 @@ class SceneBuilder:
             spread = Counter(min(n, 5) for n in selected)
             header.append("# selected candidates per step: " + ", ".join(
                 f"{n}{'+' if n == 5 else ''} {spread[n] / len(selected):.3f}" for n in range(6)))
+        if self.margin_rule_broken:
+            header.append(f"{ALLOW_MARGIN_BREAK} (margins below the blend depth on purpose)")
         source = "# expected results from the integer model"
         text = "\n".join(header + body + [source] + lines)
         Path(path).parent.mkdir(parents=True, exist_ok=True)
         Path(path).write_text(text + "\n")
         return statuses, events
+
+
+def margin_problems(model_scene):
+    """Instances whose margin is below the deepest blend plus the shadow threshold at
+    the largest TMAX of the rays of a blending epoch."""
+    problems = []
+    for job in model_scene.posted_jobs():
+        epoch = job.epoch
+        if epoch is None or not epoch.blend_radius or not job.count:
+            continue
+        tmax = max(sdf_model.read_ray(job.memory, job.ray_base + 32 * i)[3]
+                   for i in range(job.count))
+        depth = epoch.blend_radius * epoch.blend_radius * epoch.blend_factor >> 32
+        needed = depth + (epoch.epsilon * tmax >> 16)
+        for n, record in enumerate(epoch.instances):
+            if record.margin < needed:
+                problems.append(f"epoch {epoch.seq} instance {n} margin {record.margin:#x} "
+                                f"below {needed:#x} for TMAX {tmax:#x}")
+    return problems
 
 
 def box_problems(model_scene):
@@ -948,6 +977,7 @@ def fillet_scene(scene, ray_count):
     # from 0.05 above the tops, inside the fillet.
     scene.place(slab, [-0.32, 0.3, 0.0], margin=0.04)
     scene.place(slab, [0.32, 0.3, 0.0], margin=0.04)
+    scene.margin_rule_broken = True
     scene.build()
 
     light = np.array([0.2, 2.5, 1.8])
@@ -991,12 +1021,26 @@ def main():
     if args.check:
         failed = 0
         for path in args.check:
-            problems = box_problems(sdf_model.Scene.load(path))
+            model_scene = sdf_model.Scene.load(path)
+            problems = box_problems(model_scene)
             print(f"{path}: " + ("every box holds its baked geometry" if not problems
                                  else f"{len(problems)} boxes cut their geometry"))
             for problem in problems:
                 print(f"  {problem}")
             failed += bool(problems)
+
+            # A case may break the margin rule only if its header says so
+            margins = margin_problems(model_scene)
+            allowed = any(line.startswith(ALLOW_MARGIN_BREAK)
+                          for line in Path(path).read_text().splitlines())
+            if not margins:
+                print(f"{path}: every margin meets the rule of a blending epoch")
+            else:
+                print(f"{path}: {len(margins)} margins break the rule of a blending epoch"
+                      + (", allowed by the case" if allowed else ""))
+                failed += not allowed
+            for problem in margins:
+                print(f"  {problem}")
         return 1 if failed else 0
     if not args.scene or not args.out:
         parser.error("--scene and --out are needed to bake")
