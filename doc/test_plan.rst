@@ -116,8 +116,20 @@ AXI4 master                    Stable payload while not ready, INCR, size 5, ali
                                R never held off for 4,096 cycles, idle in reset
 AXI4-Lite slave                Stable R and B while not ready, B only after AW and W, R only after
                                AR, OKAY or SLVERR only
+Driver rule                    The jobs posted behind a job that waits for its epoch name at most
+                               the epoch slots of CONFIG less two live epochs older than
+                               EPOCH_CURRENT (interface specification, section 3.3). The stimulus
+                               is checked at each post, before the ring entry is written
 Watchdog                       A test that runs past its cycle budget fails
 ============================== =====================================================================
+
+The driver rule is checked from what software knows. A job waits while its
+epoch has no accepted COMMIT, and also while that COMMIT may still be
+pending. A COMMIT is known to have taken its slot once fewer older epochs
+than slots are live, because a pending COMMIT takes the first slot released.
+It is also known to have taken it when a later COMMIT is accepted, when a
+read of STATUS shows COMMIT_PENDING clear, or when EPOCH_CURRENT reads its
+number. An epoch counts as live until a read of EPOCH_RETIRED has passed it.
 
 1.5 Memory knobs
 ----------------
@@ -436,6 +448,16 @@ the test predicts every ray again with one box floor and requires, in the
 full build, that some result differs and that some ray ends in SHADOW only
 under the two-floor rule. In the stripped build no result may differ.
 
+Every run of the cache unit bench ``dv/unit/bcache`` ends with a directed
+phase after the random traffic has drained, so that the cover point of a
+fresh MSHR beside a poisoned one does not depend on the seed or on the
+build. A ray of epoch 0 misses a cold brick whose fill is held for 3,000
+cycles and is aborted once parked. The next commit of epoch 0 invalidates
+that brick while its fill is in flight, and a new ray on the same entry must
+then allocate a second MSHR for it. Memory answers every other read of the
+phase after 20 cycles without errors. The phase fails if the cover point
+does not rise in it or if it does not drain within 12,000 cycles.
+
 The unit bench ``dv/unit/owner`` drives chf_bcache_waiters at its ports
 with four cases of ``bcache_owner_case``. Case 9 has an owner whose pass
 group finds the MSHR file full, against a reserved ray that the owner's hold
@@ -600,7 +622,12 @@ ratio of two counters can be off by a few events, and a hit rate can read
 slightly above 1.
 
 The regression runs ``perf`` and ``commit_perf`` with ``+short`` at 600 and
-800 rays, and ``make perf`` runs them at 4,096 rays. The short window of
+800 rays, and ``make perf`` runs them at 4,096 rays. ``make perf`` prints
+the METRIC and TARGET lines of every run, each followed by its test and
+seed. It also runs ``commit_many_jobs`` and ``commit_many_jobs_abort``
+(seed 1), whose ``commit_latency`` is the cycles from the COMMIT write's
+response to the first admission under the new epoch, with a target of at
+most 16. The short window of
 ``commit_perf`` spans 1,000 cycles around the commit, so its throughput ratio
 is printed as a METRIC line. The regression checks that target on
 ``overlap_commit`` (section 5.1).
@@ -736,7 +763,15 @@ with a margin of 0.04, so that a ray 0.05 to 0.1 above their tops lies in the
 fillet between them while neither candidate is selected. Its expect lines
 take the two smallest box bounds of the unselected candidates (F1 and F2)
 into the blend, as the models do. Without blending both rules give the same
-distance, so the stripped build passes.
+distance, so the stripped build passes. The margin of 0.04 is below the
+blend depth of R / 4, which breaks the margin rule of a blending epoch
+(interface specification, section 4.6) on purpose, and the header line
+``# allow margin_rule`` says so. ``bake_scene.py`` checks every instance
+margin of a blending epoch against floor(R * R * Q / 2^32) + floor(E * TMAX
+/ 2^16) for the largest TMAX of the epoch's rays. It refuses to bake a
+recipe that breaks the rule unless the recipe allows it, and its ``--check``
+option fails on a case file that breaks it without that header line. Of the
+baked cases only ``fillet.scene`` breaks it.
 
 ``dv/scripts/compare_vis.py`` checks a dump against the integer model bit for
 bit and measures visibility against the float64 model. It prints every ray
