@@ -153,10 +153,11 @@ earlier run's figures for the other steps, the whole run needs about
 longest single tasks are the eqy proof of M29 (355 to 480 CPU-seconds) and
 the instrumented top-level builds (about 500 each), so the two-core wall
 time is set by the CPU time. This is an estimate, not a run on two cores. `make perf` and `make model` are
-not part of CI. The Murphi models pass `make model` in about 300 seconds
-with the owner's full-file reservation (rule 27), and the run with the
-earlier turn rule fails as required. They were run on the reservation's
-branch, not on the merged tree.
+not part of CI. `make model` runs four message-model runs that must pass
+(the longest 174 to 208 s) and four with an older rule that must fail on
+their property (C2 hold, O1 flag, C3 released record and the earlier turn
+rule), and the pipeline model (88 s). The whole target took 531 to 675 s
+on a loaded machine (protocol models, section 6).
 
 ### Layout
 
@@ -208,15 +209,18 @@ Each line is a missed target, a check not yet run, or a known weakness.
   does not hold for that job.
 - Jobs posted behind a job for an epoch not yet committed may name at most
   two live epochs other than EPOCH_CURRENT (interface specification, section
-  3.3, design review H1). The unit hangs if software breaks the rule, and
-  the testbench does not check it. Jobs close in ring order, so an aborted
+  3.3, design review H1). The unit hangs if software breaks the rule. The
+  testbench checks its own stimulus against the rule at every post, from
+  what software can learn from STATUS, EPOCH_CURRENT and EPOCH_RETIRED. Jobs close in ring order, so an aborted
   job behind a long open job keeps its epoch live until that job closes
   (H2).
 - The margin rule of a blending epoch (interface specification, section
-  4.6) is not checked by the reference model, the scene builder or the
-  baker. `blend_fillet` and `fillet.scene` break it on purpose, because
-  their margins are below the blend's largest reduction, and the random
-  tests' default blend radius of 0.25 is not checked against it.
+  4.6) is checked by `bake_scene.py` for every baked case, and
+  `fillet.scene` declares its break with `# allow margin_rule`. The
+  reference model does not check it, because the random and stress tests
+  break it (rays with TMAX 0xFFFFFFFF, and margins below the blend depth
+  plus threshold under the default blend radius of 0.25). `blend_fillet`
+  breaks it on purpose.
 - A way owner whose pass group finds the MSHR file full keeps its turn and
   is reserved the next freed MSHR ahead of the other full-file waiters
   (design review, C4 and G1). The waiters proof shows, by k-induction, that
@@ -252,9 +256,7 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_result, on a path from the cache's fill FIFO into the statistics
   outputs). The slowest ABC modules were chf_regs, chf_box, the pass FIFO,
   the trilinear lanes, the blend and the reciprocal seeds, at 90 to 140
-  seconds each. chf_epoch still keeps a flop copy of the instance records
-  (16 records of 505 bits) because the copy tokens take their record one
-  cycle after the index, without a valid bit.
+  seconds each.
 - chf_bcache's worst setup slack fell from +296 ps to +56 ps with the set
   owners, and was +81 ps after the brick and indirection lookups came to
   share their tag compare stage (`make synth-unit UNIT=chf_bcache`, 202,616
@@ -270,18 +272,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_fold of the layout build was synthesized again after it. The reserve
   slots, the completion table and the full-file reservation were not
   synthesized (chf_rayq, chf_result, chf_bcache).
-- The per-slot RAM table of the design document gives the record widths of
-  chf_result from before the completion entry, and the choice between
-  macros and flop rows is not asserted at elaboration (design review, S2).
-- Seeds 1 and 2 of the cache bench on the full build fail in `make
-  coverage`: their instrumented runs no longer meet a fresh MSHR allocated
-  beside a poisoned one, which the bench requires of every run. The
-  uninstrumented runs of seeds 1 to 3 reach it, and seed 3 and the layout
-  build reach it in both builds. The stimulus diverges between the two
-  builds, and the merged reserve slots and full-file reservation changed
-  the instrumented runs' traffic, so the event is rare in this bench. Both
-  seeds are listed in `dv/known_failures.list`, and these are tests that
-  passed before and fail now.
+- The choice between macros and flop rows of the RAM wrappers is not
+  asserted at elaboration (design review, S2).
 - The per-unit timing figures above were each taken on the unit's branch
   before the final merge. chf_box and chf_xform were not rerun after their
   lane-table stages moved into chf_epoch_tables, nor chf_cone after the
@@ -324,12 +316,20 @@ Each line is a missed target, a check not yet run, or a known weakness.
   of the interface specification gives with this case. A float64 model with
   the same weights is within 1 LSB on every ray.
 - The directed tests of the protocol model cases (`proto_c1` to `proto_c5`)
-  have only been run against the fixed design. The pipeline model is cut
-  down to lanes reading row 0 of one set, with no reads of other sets at the
-  bank stage, and it has no pinned lines and no way owner. Neither model
-  has the kept record and conflict wake-up of C3, and the message model has
-  the hold release of C2 and the pick at issue of C6 only as orderings of
-  atomic steps.
+  have only been run against the fixed design. The message model has one
+  set and one cache. Its two-pass run uses two ways, so no set is exhausted
+  there, and it has no error fills, no abort and no drain check. The kept
+  record and conflict wake-up of C3 are therefore checked against the
+  full-file reservation but not against the way owner, and the way owner is
+  checked with one pass per group. The rule of O2 is not modelled, and the
+  rule of O7 cannot fire with one lane per pass. The wake-up of a flagged
+  owner by a way given back is left out of the passing runs, because with
+  it the one-way run lets a ray that left the way mask while in flight be
+  passed by a ray that claims the empty mask (protocol models, section
+  6.13). A stale pick is retried at any later step instead of in the next
+  cycle. The pipeline model is cut down to lanes reading row 0 of one set,
+  with no reads of other sets at the bank stage, and it has no pinned lines
+  and no way owner.
 - The mutants' split into control and data lines is a pattern match on the
   line, not a review.
 - Verilator 5.052 never counts an arm of an if or case statement whose body
