@@ -157,7 +157,7 @@ not part of CI. `make model` runs four message-model runs that must pass
 (the longest 174 to 208 s) and four with an older rule that must fail on
 their property (C2 hold, O1 flag, C3 released record and the earlier turn
 rule), and the pipeline model (88 s). The whole target took 531 to 675 s
-on a loaded machine (protocol models, section 6).
+on a loaded machine (protocol models, section 4).
 
 ### Layout
 
