@@ -118,8 +118,9 @@ on the present RTL and scenes, and a missed target fails its test.
 | Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 98.7% of all branches, every cover group bin, cover property and `stress` counter of the test plan reached, 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
 | Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles | `make formal` |
-| Worst setup slack per unit, 2.5 ns, ASAP7 slow corner, after synthesis, default memory limit | not negative | +81 ps (chf_bcache, before the hold release) to +1,471 ps (chf_regs); chf_box +545, chf_xform +783, chf_trilin +735, chf_rayq +770, chf_epoch +1,060, chf_mem +1,075, chf_result +1,174, chf_cone +660, chf_fold +713, chf_bcache_waiters on its own +668 | `make synth-unit UNIT=<unit>`, each run on its unit's branch |
-| Full-size design (full build, 256 rays, 64 KB), 2.5 ns, ASAP7 slow corner, after synthesis, hierarchy kept, default memory limit | not negative | +228 ps worst setup slack, 800,063 cells, 194,024 µm², 193 macros, on the tree before the staging bank, waiter and scheduler changes | `make synth` |
+| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | missed: chf_bcache −87.9 ps and chf_result −34.7 ps, both on paths from the fill FIFO's read pointer in chf_bcache (known issues); chf_rayq +796.3, chf_xform +950.0, chf_cone +986.6, chf_fold +1,014.8, chf_trilin +1,022.5, chf_box +1,094.1, chf_regs +1,160.5, chf_mem +1,364.8, chf_top +1,457.9, chf_epoch +1,684.1 | `make synth`, on the tree before the epoch copy macros, the result record macro and the owner's unserved-lane rule |
+| Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 785,738 cells, 196,755.9 µm², 195 macros, total negative slack −193.6 ps; 92 minutes of wall time and 3.0 GB of peak memory on a loaded machine | `make synth`, same tree |
+| chf_epoch and chf_result after the copy and record RAMs moved to macros | not negative | chf_epoch 5,907 cells, 2,797.1 µm², +1,094.9 ps (full build) and 5,858 cells, +1,060.3 ps (layout build); chf_result 39,268 cells, +1,115.2 ps (full) and 21,735 cells, 3,568.8 µm², +1,135.7 ps (layout) | `make synth-unit UNIT=<unit> BUILD=<build>` |
 | Layout build, after synthesis with the unit hierarchy | none | 662,041 cells, 141,406 µm² | `make netlist-check` |
 | Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset | `make netlist-check` |
 | chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass), with the 1,350 port bits it had before the parameter views | `make pnr UNIT=chf_fold` |
@@ -248,15 +249,16 @@ Each line is a missed target, a check not yet run, or a known weakness.
   `set_thrash` has a margin above its grid's clearance on purpose, named at
   the call. Every other builder and baked instance box contains the cells of
   its baked field, checked by the scene builder and by `bake_scene.py`.
-- `make synth` on the full-size design finishes at the default memory limit
-  but not in well under an hour. On the tree before the staging bank,
-  waiter and scheduler changes it took 101 minutes of wall time and 65
-  minutes of CPU time, 81% of it in ABC, on a machine running other builds
-  (800,063 cells, 194,024 µm², 193 macros, worst setup slack +228 ps in
-  chf_result, on a path from the cache's fill FIFO into the statistics
-  outputs). The slowest ABC modules were chf_regs, chf_box, the pass FIFO,
-  the trilinear lanes, the blend and the reciprocal seeds, at 90 to 140
-  seconds each.
+- `make synth` misses the 2.5 ns clock of the full build by 87.9 ps. The
+  failing paths start at the read pointer of chf_bcache's fill FIFO, run
+  through the fill index encode and the per-slot record compares of the 260
+  ray slots, and end in the wake-up outputs of chf_bcache_waiters (−87.9 ps
+  and −8.3 ps) and in the statistics outputs of chf_result (−34.7 ps). The
+  fix is a register on the fill FIFO's head entry ahead of the compares and
+  on the statistics events, which moves the wake-up by one cycle and is not
+  yet made. The layout build's chf_bcache, with 68 slots, has +219.4 ps
+  (`make synth-unit UNIT=chf_bcache BUILD=layout`, 106,733 cells). The run
+  took 92 minutes of wall time on a loaded machine.
 - chf_bcache's worst setup slack fell from +296 ps to +56 ps with the set
   owners, and was +81 ps after the brick and indirection lookups came to
   share their tag compare stage (`make synth-unit UNIT=chf_bcache`, 202,616
@@ -274,10 +276,9 @@ Each line is a missed target, a check not yet run, or a known weakness.
   synthesized (chf_rayq, chf_result, chf_bcache).
 - The choice between macros and flop rows of the RAM wrappers is not
   asserted at elaboration (design review, S2).
-- The per-unit timing figures above were each taken on the unit's branch
-  before the final merge. chf_box and chf_xform were not rerun after their
-  lane-table stages moved into chf_epoch_tables, nor chf_cone after the
-  reciprocal's side-bands moved into chf_delay_masked.
+- The per-unit slack figures above come from one `make synth` on the tree
+  before this release's last RTL changes. chf_box and chf_xform, which gained
+  a token valid output since, were not synthesized again.
 - `make pnr` has completed for one module only, chf_rayq_admit, on the RTL
   before this release's changes to it. chf_fold failed detailed
   routing twice with the 1,350 port bits it had before the parameter views
