@@ -259,21 +259,6 @@ Each line is a missed target, a check not yet run, or a known weakness.
   yet made. The layout build's chf_bcache, with 68 slots, has +219.4 ps
   (`make synth-unit UNIT=chf_bcache BUILD=layout`, 106,733 cells). The run
   took 92 minutes of wall time on a loaded machine.
-- chf_bcache's worst setup slack fell from +296 ps to +56 ps with the set
-  owners, and was +81 ps after the brick and indirection lookups came to
-  share their tag compare stage (`make synth-unit UNIT=chf_bcache`, 202,616
-  cells), on the tree before the hold release of C2. The worst path runs
-  from the fill FIFO's read pointer through the fill index encode and the
-  per-slot record compares into the wake-up vector. chf_bcache as a whole
-  was not synthesized again after the hold release. chf_bcache_waiters on
-  its own is 41,330 cells with +668 ps (`make synth-unit
-  UNIT=chf_bcache_waiters`).
-- The second box floor added flops to chf_box, chf_xform, chf_bcache,
-  chf_trilin and chf_fold of the full build (409, 320, 288, 256 and 64 bits,
-  counted after a Yosys flatten, not by a make target). Of these units only
-  chf_fold of the layout build was synthesized again after it. The reserve
-  slots, the completion table and the full-file reservation were not
-  synthesized (chf_rayq, chf_result, chf_bcache).
 - The choice between macros and flop rows of the RAM wrappers is not
   asserted at elaboration (design review, S2).
 - The per-unit slack figures above come from one `make synth` on the tree
