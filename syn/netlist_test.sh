@@ -12,41 +12,121 @@ work=${2:?${usage}}
 test=${3:?${usage}}
 seed=${4:-1}
 jobs=${JOBS:-2}
+read -r -a units <<< "${CHF_UNITS:?CHF_UNITS must list the unit modules}"
 libs=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
 
-test -f "${netlist}" || { echo "netlist_test: ${netlist} is missing"; exit 1; }
-mkdir -p "${work}"
+# Wall-clock limits
+step_limit=40m
+bench_limit=30m
+run_limit=30m
+
+fail() {
+  echo "netlist_test: $*"
+  exit 1
+}
+
+test -f "${netlist}" || fail "${netlist} is missing"
+test -x /usr/bin/time || fail "/usr/bin/time is missing"
+rm -rf "${work}"
+mkdir -p "${work}/gates" "${work}/obj"
+
+# Wall time, CPU time and peak memory of every step
+times=${work}/times.txt
+printf "%-18s %9s %9s %9s\n" step wall_s cpu_s peak_mb > "${times}"
+measure() {
+  local step=$1 limit=$2 log=$3 status=0
+  shift 3
+  /usr/bin/time -o "${log}.time" -f "%e %U %S %M" timeout "${limit}" "$@" > "${log}" 2>&1 ||
+    status=$?
+  tail -n 1 "${log}.time" |
+    awk -v step="${step}" '{ printf "%-18s %9.0f %9.0f %9.0f\n", step, $1, $2 + $3, $4 / 1024 }' \
+    >> "${times}"
+  if [ "${status}" -eq 124 ]; then
+    fail "${step} stopped after ${limit}, see ${log}"
+  fi
+  return "${status}"
+}
 
 # ============================================================================
-# Gate view
+# Cell models and blocks
 # ============================================================================
 
-# Verilator does not read the cell models' UDP tables, so Yosys builds the
-# cells from their Liberty functions and flattens them into chf_top. The
-# macros stay instances and take the project's models.
+# Verilator does not read the cell models' UDP tables, so the cells are
+# built from their Liberty functions. The macros take the project's models.
 cell_libs=()
 for group in AO INVBUF OA SIMPLE SEQ; do
   found=("${libs}"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*)
-  test -f "${found[0]}" || { echo "netlist_test: no ${group} Liberty file in ${libs}"; exit 1; }
+  test -f "${found[0]}" || fail "no ${group} Liberty file in ${libs}"
   cell_libs+=("${found[0]}")
 done
 mapfile -t macros < <("${root}/syn/files.sh" "${root}/rtl/macros.f")
-macro_libs=()
 for model in "${macros[@]}"; do
-  macro_libs+=("${libs}/$(basename "${model}" .sv).lib")
+  test -f "${model}" || fail "${model} is missing"
+done
+cells=${work}/gates/cells.v
+measure cells "${step_limit}" "${work}/cells.log" \
+  yosys -q -p "read_liberty -ignore_miss_func ${cell_libs[*]}; write_verilog -noattr ${cells}" ||
+  { tail -n 20 "${work}/cells.log"; fail "cell models failed"; }
+test -s "${cells}" || fail "no cell models written"
+
+# Every module placed by chf_top becomes a block, so a unit whose own
+# logic fell under the keep size is covered by its kept sub-modules.
+measure split "${step_limit}" "${work}/split.log" \
+  python3 "${root}/syn/netlist/chf_netlist_split.py" "${netlist}" "${work}/gates" ||
+  { tail -n 20 "${work}/split.log"; fail "netlist split failed"; }
+mapfile -t blocks < <(cd "${work}/gates" && awk '{ print $1 ".v" }' blocks.txt | xargs ls -S |
+  sed 's/\.v$//')
+for unit in "${units[@]}"; do
+  instance=u_${unit#chf_}
+  awk -v unit="${unit}" -v instance="${instance}" \
+    '$1 == unit || index($2, instance ".") == 1 { found = 1 } END { exit !found }' \
+    "${work}/gates/blocks.txt" || fail "${unit} has no module in the netlist"
 done
 
-yosys -q -l "${work}/gates.log" -p "
-  read_liberty -ignore_miss_func ${cell_libs[*]}
-  read_liberty -lib ${macro_libs[*]}
-  read_verilog ${netlist}
-  hierarchy -check -top chf_top
-  flatten
-  opt_clean
-  write_verilog -noattr ${work}/chf_top_gates.v"
+# ============================================================================
+# Block libraries
+# ============================================================================
+
+# Each block is verilated and compiled on its own, JOBS blocks at a time,
+# largest first. Verilator's --hierarchical is not used because its block
+# runs read the bench too, and Verilator refuses --lib-create on sources
+# with delays under --timing.
+build_block() {
+  local block=$1
+  local obj=${work}/obj/${block}
+  measure "${block}" "${step_limit}" "${obj}.log" \
+    verilator --cc --lib-create "${block}" --top-module "${block}" --build -j 1 \
+    -Wno-fatal --x-assign unique --x-initial unique -CFLAGS -O1 --Mdir "${obj}" \
+    "${cells}" "${work}/gates/${block}.v" "${macros[@]}" ||
+    { tail -n 20 "${obj}.log"; fail "${block} build failed"; }
+  test -f "${obj}/lib${block}.a" || fail "${block} build left no library"
+}
+
+running=0
+failed=0
+for block in "${blocks[@]}"; do
+  build_block "${block}" &
+  running=$((running + 1))
+  if [ "${running}" -ge "${jobs}" ]; then
+    wait -n || failed=1
+    running=$((running - 1))
+  fi
+done
+while [ "${running}" -gt 0 ]; do
+  wait -n || failed=1
+  running=$((running - 1))
+done
+[ "${failed}" -eq 0 ] || fail "block builds failed"
+
+block_models=()
+block_archives=()
+for block in "${blocks[@]}"; do
+  block_models+=("${work}/obj/${block}/${block}.sv")
+  block_archives+=("${work}/obj/${block}/lib${block}.a")
+done
 
 # ============================================================================
-# Build and run
+# Bench build
 # ============================================================================
 
 # The step probe binds to RTL signals, so the bench is built without it
@@ -59,19 +139,26 @@ while read -r file; do
 done < <("${root}/syn/files.sh" "${root}/dv/top/files.f")
 
 cd "${root}"
-verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-  -CFLAGS -O1 -j "${jobs}" --Mdir "${work}/obj" --top-module tb_chf_top -o tb_chf_top \
+measure bench "${bench_limit}" "${work}/compile.log" \
+  verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+  -CFLAGS -O1 -j "${jobs}" --Mdir "${work}/obj/tb" --top-module tb_chf_top -o tb_chf_top \
   +define+CHF_BUILD_LAYOUT +incdir+dv/tb rtl/chf_pkg.sv "${macros[@]}" \
-  "${work}/chf_top_gates.v" "${benches[@]}" > "${work}/compile.log" 2>&1 ||
-  { tail -n 20 "${work}/compile.log"; echo "netlist_test: compile failed"; exit 1; }
+  "${cells}" "${work}/gates/chf_top.v" "${block_models[@]}" "${benches[@]}" \
+  "${block_archives[@]}" ||
+  { tail -n 20 "${work}/compile.log"; fail "bench build failed"; }
+
+# ============================================================================
+# Run
+# ============================================================================
 
 status=0
-"${work}/obj/tb_chf_top" +verilator+rand+reset+2 "+verilator+seed+${seed}" "+seed=${seed}" \
-  "+test=${test}" > "${work}/${test}.log" 2>&1 || status=$?
+measure "${test}" "${run_limit}" "${work}/${test}.log" \
+  "${work}/obj/tb/tb_chf_top" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
+  "+seed=${seed}" "+test=${test}" || status=$?
 tail -n 5 "${work}/${test}.log"
+cat "${times}"
 if [ "${status}" -ne 0 ] || grep -qE "TEST FAILED|%Error|%Fatal" "${work}/${test}.log" ||
   ! grep -qx "TEST PASSED" "${work}/${test}.log"; then
-  echo "netlist_test: ${test} failed on the netlist, see ${work}/${test}.log"
-  exit 1
+  fail "${test} seed ${seed} failed on the netlist, see ${work}/${test}.log"
 fi
-echo "netlist_test: ${test} passed on the netlist"
+echo "PASS: netlist_test ${test} seed ${seed} on the chf_top netlist"
