@@ -102,9 +102,11 @@ build_block() {
   test -f "${obj}/lib${block}.a" || fail "${block} build left no library"
 }
 
+# A failed build stops further launches, and the running ones are waited for
 running=0
 failed=0
 for block in "${blocks[@]}"; do
+  [ "${failed}" -eq 0 ] || break
   build_block "${block}" &
   running=$((running + 1))
   if [ "${running}" -ge "${jobs}" ]; then
