@@ -121,7 +121,7 @@ on the present RTL and scenes, and a missed target fails its test.
 | Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | missed: chf_bcache −87.9 ps and chf_result −34.7 ps, both on paths from the fill FIFO's read pointer in chf_bcache (known issues); chf_rayq +796.3, chf_xform +950.0, chf_cone +986.6, chf_fold +1,014.8, chf_trilin +1,022.5, chf_box +1,094.1, chf_regs +1,160.5, chf_mem +1,364.8, chf_top +1,457.9, chf_epoch +1,684.1 | `make synth`, on the tree before the epoch copy macros, the result record macro and the owner's unserved-lane rule |
 | Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 785,738 cells, 196,755.9 µm², 195 macros, total negative slack −193.6 ps; 92 minutes of wall time and 3.0 GB of peak memory on a loaded machine | `make synth`, same tree |
 | chf_epoch and chf_result after the copy and record RAMs moved to macros | not negative | chf_epoch 5,907 cells, 2,797.1 µm², +1,094.9 ps (full build) and 5,858 cells, +1,060.3 ps (layout build); chf_result 39,268 cells, +1,115.2 ps (full) and 21,735 cells, 3,568.8 µm², +1,135.7 ps (layout) | `make synth-unit UNIT=<unit> BUILD=<build>` |
-| Layout build, after synthesis with the unit hierarchy | none | 662,041 cells, 141,406 µm² | `make netlist-check` |
+| Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros, the result record macro and the owner's unserved-lane rule |
 | Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset | `make netlist-check` |
 | chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass), with the 1,350 port bits it had before the parameter views | `make pnr UNIT=chf_fold` |
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
@@ -282,10 +282,17 @@ Each line is a missed target, a check not yet run, or a known weakness.
   500 ps delay, so paths between units are timed only by `make synth`.
 - No release is made, because a release passes `make pnr` and a top-level
   test on the synthesized netlist, and neither has passed.
-- `make netlist-check` passes its Icarus reset check but not its top-level
-  test. Verilator ran out of memory on the flattened netlist of the layout
-  build (253 MB, above 7.8 GB and climbing with 4 GB left), so no test has
-  run on a netlist.
+- No top-level test has passed on the synthesized netlist. `make
+  netlist-check` builds its test as one Verilator library for each module
+  that chf_top places (19 blocks, because synthesis dissolves the modules of
+  chf_mem, chf_rayq and chf_trilin into their sub-modules), with cell models
+  written by Yosys from the ASAP7 Liberty functions. Verilator's own
+  hierarchical mode refuses libraries built with `--timing` and delays. On a
+  loaded machine the two largest blocks, chf_xform and chf_bcache, did not
+  finish verilation within 20 minutes, and the run was stopped before the
+  bench was built, so the check has not run to its end. The Icarus reset
+  check passed on the earlier flattened netlist and was not run on the
+  present one.
 - The 64-ray layout build runs 0.595 ray-steps per cycle on the lattice
   scene of test `perf` with a mean occupancy of 63.8 of 64 slots and a hit
   rate of 1.00 (`make perf BUILD=layout`), below the 0.8 that the
