@@ -122,7 +122,7 @@ on the present RTL and scenes, and a missed target fails its test.
 | Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 785,738 cells, 196,755.9 µm², 195 macros, total negative slack −193.6 ps; 92 minutes of wall time and 3.0 GB of peak memory on a loaded machine | `make synth`, same tree |
 | chf_epoch and chf_result after the copy and record RAMs moved to macros | not negative | chf_epoch 5,907 cells, 2,797.1 µm², +1,094.9 ps (full build) and 5,858 cells, +1,060.3 ps (layout build); chf_result 39,268 cells, +1,115.2 ps (full) and 21,735 cells, 3,568.8 µm², +1,135.7 ps (layout) | `make synth-unit UNIT=<unit> BUILD=<build>` |
 | Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros, the result record macro and the owner's unserved-lane rule |
-| Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset | `make netlist-check` |
+| Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset, on an earlier netlist of 662,041 cells | `make netlist-check` |
 | chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass), with the 1,350 port bits it had before the parameter views | `make pnr UNIT=chf_fold` |
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
