@@ -111,7 +111,7 @@ on the present RTL and scenes, and a missed target fails its test.
 | Same, layout build (64 rays, 16 KB cache), test `perf` | none for 64 rays in flight, occupancy at least 63 of 64 | 0.595 (mean occupancy 63.8 of 64, hit rate 1.00) | `make perf BUILD=layout` |
 | First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) on the full and the layout build | `make perf`, test `commit_perf` |
 | Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4, 256 of 256 general slots occupied; 64 of 64 in the layout build) | `make perf` and `make test`, test `overlap_commit` |
-| Same, every slot busy with rays of 16 small admitted jobs of the old epoch, with and without an abort of one of them | at most 16 cycles | 6 cycles on the full and the stripped build, completion reports and interrupts in ring order | `make test`, tests `commit_many_jobs` and `commit_many_jobs_abort` |
+| Same, every slot busy with rays of 16 small admitted jobs of the old epoch, with and without an abort of one of them | at most 16 cycles | 6 cycles on the full and the stripped build, completion reports and interrupts in ring order | `make test` and `make perf`, tests `commit_many_jobs` and `commit_many_jobs_abort` (seed 1 in `make perf`) |
 | Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 1.003 under the overlap load (`overlap_commit`); layout build 1.009 and 1.033 | `make perf` and `make perf BUILD=layout` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.73% of 4,096 rays in the full build and 99.71% in the stripped build (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off, 11 and 12 misses printed by the test); 99.75% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
@@ -169,33 +169,37 @@ hold every port bit four tracks apart (`syn/floorplan.py`, from the
 module's synthesis report). Pins are placed on all four edges, on M4 and
 M5. A unit above 40,000 cells is laid out as its sub-modules, a repeated
 lane once, and `make pnr UNIT=<module>` lays out one module. `make
-pnr-report` prints one row per module and fails on any missing figure. The
-following table gives the modules that cover each unit, with the cell count
-of the layout build after synthesis (`make synth-unit BUILD=layout`).
+pnr-report` prints one row per module and fails on any missing figure.
 
-| Unit | Cells | Laid out as |
-| --- | --- | --- |
-| chf_regs | 7,983 | chf_regs |
-| chf_mem | 10,722 | chf_mem |
-| chf_fold | 17,145 | chf_fold |
-| chf_rayq | 46,063 | chf_rayq_admit (2,430), chf_rayq_jobs, chf_rayq_sched, chf_rayq_prefetch |
-| chf_result | 47,570 | chf_result_records (12,115), chf_result_results (21,387) |
-| chf_epoch | 50,460 | not covered |
-| chf_trilin | 56,293 | chf_trilin_lane (13,608) |
-| chf_box | 69,736 | chf_box_lane, chf_box_floor, chf_box_fifo, chf_box_tables |
-| chf_cone | 96,203 | chf_cone_seed, chf_cone_quotient, chf_cone_recip, chf_cone_sqrt |
-| chf_xform | 139,043 | chf_xform_lane |
-| chf_bcache | not synthesized | not covered |
+The following table gives the cells, area and worst setup slack of every
+unit after synthesis with the hierarchy kept, at 2.5 ns and the slow corner,
+for the layout build (`make netlist`) and the full build (`make synth`),
+both on the tree before the epoch copy macros and the result record macro,
+and the modules that cover each unit in `make pnr`. With those two changes
+chf_epoch is 5,858 cells in the layout build and chf_result 21,735 (`make
+synth-unit UNIT=<unit> BUILD=layout`).
 
-The cell counts were taken before the reserve slots, the completion table
-and the parameter views, apart from chf_fold's. The following table gives
-every module that has completed `make pnr UNIT=<module>`, with the
-figures of `make pnr-report`. chf_rayq_admit was laid out from the RTL
-before the reserve slots, the completion table and its parameter view.
+| Unit | Layout cells | Layout area | Layout slack | Full cells | Full area | Full slack | Laid out as |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| chf_regs | 7,979 | 4,172.0 µm² | +1,082.6 ps | 7,972 | 4,180.7 µm² | +1,160.5 ps | chf_regs |
+| chf_mem | 10,598 | 1,434.7 µm² | +1,412.3 ps | 10,597 | 1,430.9 µm² | +1,364.8 ps | chf_mem |
+| chf_fold | 18,935 | 3,558.4 µm² | +1,035.6 ps | 19,128 | 4,232.4 µm² | +1,014.8 ps | chf_fold |
+| chf_result | 35,938 | 5,244.4 µm² | +521.6 ps | 39,398 | 6,677.6 µm² | −34.7 ps | chf_result |
+| chf_epoch | 49,170 | 6,681.9 µm² | +1,706.8 ps | 49,754 | 6,735.5 µm² | +1,684.1 ps | chf_epoch |
+| chf_trilin | 54,782 | 7,371.2 µm² | +1,117.8 ps | 55,886 | 7,464.4 µm² | +1,022.5 ps | chf_trilin_lane |
+| chf_rayq | 62,983 | 10,861.2 µm² | +903.5 ps | 69,668 | 13,410.8 µm² | +796.3 ps | chf_rayq_admit, chf_rayq_jobs, chf_rayq_sched, chf_rayq_prefetch |
+| chf_box | 80,063 | 30,235.3 µm² | +1,154.1 ps | 81,060 | 30,326.4 µm² | +1,094.1 ps | chf_box_lane, chf_box_floor, chf_box_fifo, chf_box_tables |
+| chf_cone | 106,005 | 16,452.6 µm² | +1,053.7 ps | 106,898 | 17,186.7 µm² | +986.6 ps | chf_cone_seed, chf_cone_quotient, chf_cone_recip, chf_cone_sqrt |
+| chf_bcache | 106,659 | 32,408.4 µm² | +76.8 ps | 205,404 | 79,125.5 µm² | −87.9 ps | not covered |
+| chf_xform | 140,851 | 26,011.1 µm² | +919.7 ps | 139,948 | 25,982.3 µm² | +950.0 ps | chf_xform_lane |
+
+The following table gives every module that has completed `make pnr
+UNIT=<module>` on the present RTL of its unit, with the figures of `make
+pnr-report`. Each unit port has a 500 ps delay.
 
 | Module | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| chf_rayq_admit | chf_rayq | 3,454 | 453.0 µm² | +1,086.8 ps | +59.8 ps | +1,311.7 ps | +25.4 ps | 0 | 0 |
+@@ROWS@@
 
 Every other module is a known issue.
 
@@ -264,22 +268,33 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - The per-unit slack figures above come from one `make synth` on the tree
   before this release's last RTL changes. chf_box and chf_xform, which gained
   a token valid output since, were not synthesized again.
-- `make pnr` has completed for one module only, chf_rayq_admit, on the RTL
-  before this release's changes to it. chf_fold failed detailed
-  routing twice with the 1,350 port bits it had before the parameter views
-  (about 2,400 violations after more than two hours), and was not run again
-  after its port count fell to 670. With the present floorplan (die from the
-  pin count, pins four tracks apart, density from the utilization),
-  chf_trilin_lane reached detailed routing with +671 ps worst setup and
-  +26.1 ps worst hold slack after global route, and was stopped with 2,265
-  violations after the first pass of its second attempt. With the earlier floorplan
-  (fixed density 0.55, pins six tracks apart), chf_mem reached 14.5 GB in
-  its first detailed routing pass after 85 minutes and was stopped. chf_epoch
-  keeps its cells in its own module, chf_result's own logic, chf_cone's
-  multipliers and chf_xform's tables take type parameters that the flow
-  cannot set on a top, and chf_bcache was not synthesized for the layout
-  build, so these parts are not covered by any module. Each unit port has a
-  500 ps delay, so paths between units are timed only by `make synth`.
+- `make pnr` has completed for @@DONE@@ of the 19 modules of the layout
+  list (table above), each with no unrouted net, no DRC violation and no
+  negative slack at either corner. The others are misses or were not run:
+  - chf_mem missed after two attempts. With the earlier floorplan (fixed
+    density 0.55, pins six tracks apart) it reached 14.5 GB in its first
+    detailed routing pass and was stopped. With the present floorplan it
+    was killed by the kernel at 8.3 GB of memory in detailed routing, with
+    1,623 violations left in its first optimization pass. Its 10,598 cells
+    carry the AXI ports of every read and write source, so the pin count and
+    not the logic sets its routing.
+  - chf_trilin_lane missed after two attempts. With the present floorplan it
+    reached detailed routing with +671 ps worst setup and +26.1 ps worst hold
+    slack after global route, and was stopped with 2,265 violations after
+    the first pass of its second attempt.
+  - chf_regs was killed by the kernel for memory that other runs held, at
+    5.8 GB in its first detailed routing pass with 2,588 violations, and
+    was not run again.
+  - chf_fold failed detailed routing twice with the 1,350 port bits it had
+    before the parameter views (about 2,400 violations after more than two
+    hours) and was not run again after its port count fell to 670.
+  - @@NOTRUN@@ were not run on the present RTL.
+  - chf_bcache (106,659 cells in the layout build, with 36 macros) has no
+    modules in the layout list. chf_cone's multipliers and chf_xform's
+    tables take type parameters that the flow cannot set on a top, so they
+    are not covered by any module either.
+  Each unit port has a 500 ps delay, so paths between units are timed only
+  by `make synth` and `make netlist`.
 - No release is made, because a release passes `make pnr` and a top-level
   test on the synthesized netlist, and neither has passed.
 - No top-level test has passed on the synthesized netlist. `make
