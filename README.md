@@ -199,7 +199,9 @@ pnr-report`. Each unit port has a 500 ps delay.
 
 | Module | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-@@ROWS@@
+| chf_rayq_admit | chf_rayq | 3,540 | 459.0 µm² | +1,108.4 ps | +58.2 ps | +1,323.9 ps | +23.8 ps | 0 | 0 |
+| chf_box_floor | chf_box | 3,660 | 492.0 µm² | +1,438.4 ps | +68.4 ps | +1,761.3 ps | +30.7 ps | 0 | 0 |
+| chf_rayq_jobs | chf_rayq | 6,683 | 934.1 µm² | +806.6 ps | +85.1 ps | +1,187.0 ps | +37.6 ps | 0 | 0 |
 
 Every other module is a known issue.
 
@@ -268,7 +270,7 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - The per-unit slack figures above come from one `make synth` on the tree
   before this release's last RTL changes. chf_box and chf_xform, which gained
   a token valid output since, were not synthesized again.
-- `make pnr` has completed for @@DONE@@ of the 19 modules of the layout
+- `make pnr` has completed for three of the 19 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
   negative slack at either corner. The others are misses or were not run:
   - chf_mem missed after two attempts. With the earlier floorplan (fixed
@@ -288,15 +290,19 @@ Each line is a missed target, a check not yet run, or a known weakness.
   - chf_fold failed detailed routing twice with the 1,350 port bits it had
     before the parameter views (about 2,400 violations after more than two
     hours) and was not run again after its port count fell to 670.
-  - @@NOTRUN@@ were not run on the present RTL.
+  - chf_epoch, chf_box_fifo, chf_result, chf_box_tables, chf_rayq_sched, chf_rayq_prefetch, chf_box_lane, chf_xform_lane, chf_cone_seed, chf_cone_quotient, chf_cone_recip and chf_cone_sqrt were not run on the present RTL.
   - chf_bcache (106,659 cells in the layout build, with 36 macros) has no
     modules in the layout list. chf_cone's multipliers and chf_xform's
     tables take type parameters that the flow cannot set on a top, so they
     are not covered by any module either.
   Each unit port has a 500 ps delay, so paths between units are timed only
   by `make synth` and `make netlist`.
-- No release is made, because a release passes `make pnr` and a top-level
-  test on the synthesized netlist, and neither has passed.
+- No release is made. A release needs every module of the layout list
+  through `make pnr`, a top-level test passed on the synthesized netlist,
+  every unit positive in `make synth`, and no hang in the known issues. None
+  of the four holds: the layout misses are listed below, no netlist test has
+  passed, chf_bcache and chf_result miss the full build's clock, and a way
+  waiter's turn can still be lost without a bound (O2 and O7 above).
 - No top-level test has passed on the synthesized netlist. `make
   netlist-check` builds its test as one Verilator library for each module
   that chf_top places (19 blocks, because synthesis dissolves the modules of
