@@ -202,6 +202,7 @@ pnr-report`. Each unit port has a 500 ps delay.
 | chf_rayq_admit | chf_rayq | 3,540 | 459.0 µm² | +1,108.4 ps | +58.2 ps | +1,323.9 ps | +23.8 ps | 0 | 0 |
 | chf_box_floor | chf_box | 3,660 | 492.0 µm² | +1,438.4 ps | +68.4 ps | +1,761.3 ps | +30.7 ps | 0 | 0 |
 | chf_rayq_jobs | chf_rayq | 6,683 | 934.1 µm² | +806.6 ps | +85.1 ps | +1,187.0 ps | +37.6 ps | 0 | 0 |
+| chf_epoch | chf_epoch | 9,815 | 3,084.2 µm² | +835.1 ps | +65.6 ps | +1,200.1 ps | +24.4 ps | 0 | 0 |
 
 Every other module is a known issue.
 
@@ -270,7 +271,7 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - The per-unit slack figures above come from one `make synth` on the tree
   before this release's last RTL changes. chf_box and chf_xform, which gained
   a token valid output since, were not synthesized again.
-- `make pnr` has completed for three of the 19 modules of the layout
+- `make pnr` has completed for four of the 19 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
   negative slack at either corner. The others are misses or were not run:
   - chf_mem missed after two attempts. With the earlier floorplan (fixed
@@ -284,13 +285,18 @@ Each line is a missed target, a check not yet run, or a known weakness.
     reached detailed routing with +671 ps worst setup and +26.1 ps worst hold
     slack after global route, and was stopped with 2,265 violations after
     the first pass of its second attempt.
+  - chf_box_fifo (chf_box_pass_fifo) was stopped in its first attempt with
+    3,334 violations at 8.8 GB, 40 minutes into its first detailed routing
+    pass.
   - chf_regs was killed by the kernel for memory that other runs held, at
     5.8 GB in its first detailed routing pass with 2,588 violations, and
     was not run again.
   - chf_fold failed detailed routing twice with the 1,350 port bits it had
     before the parameter views (about 2,400 violations after more than two
     hours) and was not run again after its port count fell to 670.
-  - chf_epoch, chf_box_fifo, chf_result, chf_box_tables, chf_rayq_sched, chf_rayq_prefetch, chf_box_lane, chf_xform_lane, chf_cone_seed, chf_cone_quotient, chf_cone_recip and chf_cone_sqrt were not run on the present RTL.
+  - chf_result, chf_box_tables, chf_rayq_sched, chf_rayq_prefetch,
+    chf_box_lane, chf_xform_lane, chf_cone_seed, chf_cone_quotient,
+    chf_cone_recip and chf_cone_sqrt were not run on the present RTL.
   - chf_bcache (106,659 cells in the layout build, with 36 macros) has no
     modules in the layout list. chf_cone's multipliers and chf_xform's
     tables take type parameters that the flow cannot set on a top, so they
