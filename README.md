@@ -269,8 +269,12 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - The choice between macros and flop rows of the RAM wrappers is not
   asserted at elaboration (design review, S2).
 - The per-unit slack figures above come from one `make synth` on the tree
-  before this release's last RTL changes. chf_box and chf_xform, which gained
-  a token valid output since, were not synthesized again.
+  before this release's last RTL changes. Since then a copy token's index
+  passes through chf_epoch_tables in chf_box and chf_xform without a
+  register, to the read address of chf_epoch's copy RAMs, and the
+  record returns two cycles later. That path crosses two unit boundaries
+  and was not synthesized, and chf_box and chf_xform were not synthesized
+  again.
 - `make pnr` has completed for four of the 19 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
   negative slack at either corner. The others are misses or were not run:
