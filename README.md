@@ -127,33 +127,24 @@ on the present RTL and scenes, and a missed target fails its test.
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
 The last whole run of `.ci/run` on a clean clone with an empty HOME, on
-an eight-core machine running other builds, stopped at `make coverage` on
-seed 2 of the cache bench, which is now listed as a known failure (known
-issues). Its steps and the formal proofs that followed on the same clone
-took the times below. The mutant step was stopped before its end on the
-final tree, after 22 mutants had been killed and M29 proved equivalent.
-The seven left were those tested by the cache bench and the top level. On
-the tree before the owner's error finish and chf_rayq's parameter view,
-M16, M19, M23 and M24 of those seven were killed. M05, M17 and M21, in
-chf_bcache files that this release did not change, were run on neither
-tree.
+an eight-core machine that was also running layout jobs, passed in 2,899 s
+of wall time and 12,575 s of CPU time (user and system). Its steps took
+the times below.
 
 | Step | Wall | CPU (user and system) | Result |
 | --- | --- | --- | --- |
-| `make lint` | 38 s | 38 s | both builds clean |
-| `make elab` | 44 s | 44 s | both builds clean |
-| `make coverage` | 974 s | 6,520 s | 228 passed, 1 known failure, 1 failure (bcache full seed 2, now listed); 99.3% of lines and 98.7% of branches |
-| `make formal` | about 170 s | not measured | 7 of 7 proofs pass |
-| `make mutants` | not run to its end | not measured | see above |
+| `make lint` | 44 s | 45 s | both builds clean |
+| `make elab` | 57 s | 58 s | both builds clean |
+| `make coverage` | 1,175 s | 6,348 s | 230 passed, 0 failed; 99.3% of lines and 98.7% of branches |
+| `make formal` | 226 s | 668 s | 7 of 7 proofs pass |
+| `make mutants` | 1,394 s | 5,453 s | 29 killed, 1 proved equivalent, none waived or survived |
 
-The run before this release's changes passed whole in 1,778 s of wall time
-and 8,486 s of CPU time, with `make mutants` taking 865 s and 3,426 s.
-With the coverage step's 6,520 CPU-seconds on a loaded machine and the
-earlier run's figures for the other steps, the whole run needs about
-10,500 CPU-seconds, so on two cores it would take at least 88 minutes. The
-longest single tasks are the eqy proof of M29 (355 to 480 CPU-seconds) and
-the instrumented top-level builds (about 500 each), so the two-core wall
-time is set by the CPU time. This is an estimate, not a run on two cores. `make perf` and `make model` are
+From its CPU time the whole run needs at least 105 minutes on two cores,
+close to the 120-minute limit of CI. The longest single tasks are the eqy
+proof of M29 (570 CPU-seconds in this run), the cache bench's build (about
+720) and the instrumented top-level builds (about 500 each), so the
+two-core wall time is set by the CPU time. This is an estimate, not a run
+on two cores. `make perf` and `make model` are
 not part of CI. `make model` runs four message-model runs that must pass
 (the longest 174 to 208 s) and four with an older rule that must fail on
 their property (C2 hold, O1 flag, C3 released record and the earlier turn
@@ -362,4 +353,7 @@ Each line is a missed target, a check not yet run, or a known weakness.
   judges that a file needs a coverage point from its text, not from the
   elaborated design.
 - The two-core time of `.ci/run` is an estimate from the CPU time of the
-  eight-core run above, not a run on a two-core machine.
+  eight-core run above, not a run on a two-core machine. At about 105
+  minutes it leaves little margin under the 120-minute limit, and the cache
+  bench's mutants (seven rebuilds of about 220 s each) and the coverage
+  builds take most of it.
