@@ -118,10 +118,10 @@ on the present RTL and scenes, and a missed target fails its test.
 | Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 98.7% of all branches, every cover group bin, cover property and `stress` counter of the test plan reached, 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
 | Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles | `make formal` |
-| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | missed: chf_bcache −87.9 ps and chf_result −34.7 ps, both on paths from the fill FIFO's read pointer in chf_bcache (known issues); chf_rayq +796.3, chf_xform +950.0, chf_cone +986.6, chf_fold +1,014.8, chf_trilin +1,022.5, chf_box +1,094.1, chf_regs +1,160.5, chf_mem +1,364.8, chf_top +1,457.9, chf_epoch +1,684.1 | `make synth`, on the tree before the epoch copy macros, the result record macro and the owner's unserved-lane rule |
+| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | missed: chf_bcache −87.9 ps and chf_result −34.7 ps, both on paths from the fill FIFO's read pointer in chf_bcache (known issues); chf_rayq +796.3, chf_xform +950.0, chf_cone +986.6, chf_fold +1,014.8, chf_trilin +1,022.5, chf_box +1,094.1, chf_regs +1,160.5, chf_mem +1,364.8, chf_top +1,457.9, chf_epoch +1,684.1 | `make synth`, on the tree before the epoch copy macros and the result record macro |
 | Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 785,738 cells, 196,755.9 µm², 195 macros, total negative slack −193.6 ps; 92 minutes of wall time and 3.0 GB of peak memory on a loaded machine | `make synth`, same tree |
 | chf_epoch and chf_result after the copy and record RAMs moved to macros | not negative | chf_epoch 5,907 cells, 2,797.1 µm², +1,094.9 ps (full build) and 5,858 cells, +1,060.3 ps (layout build); chf_result 39,268 cells, +1,115.2 ps (full) and 21,735 cells, 3,568.8 µm², +1,135.7 ps (layout) | `make synth-unit UNIT=<unit> BUILD=<build>` |
-| Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros, the result record macro and the owner's unserved-lane rule |
+| Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros and the result record macro |
 | Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset, on an earlier netlist of 662,041 cells | `make netlist-check` |
 | chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass), with the 1,350 port bits it had before the parameter views | `make pnr UNIT=chf_fold` |
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
