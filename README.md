@@ -257,6 +257,12 @@ Each line is a missed target, a check not yet run, or a known weakness.
   yet made. The layout build's chf_bcache, with 68 slots, has +219.4 ps
   (`make synth-unit UNIT=chf_bcache BUILD=layout`, 106,733 cells). The run
   took 92 minutes of wall time on a loaded machine.
+- Two area findings are not yet fixed. chf_result's done queue of the
+  full build (a chf_fifo of 260 entries of 9 bits) is 12,899 cells, about a
+  third of the unit, and belongs in a RAM with a small head buffer. The tag
+  store of chf_bcache's indirection cache is 29,213 cells in the layout
+  build, against 5,720 for the brick tags (per-module statistics of `make
+  synth-unit UNIT=chf_bcache BUILD=layout`), and was not reviewed.
 - The choice between macros and flop rows of the RAM wrappers is not
   asserted at elaboration (design review, S2).
 - The per-unit slack figures above come from one `make synth` on the tree
