@@ -366,6 +366,18 @@ class chf_env;
     return number > 0 && maybe_pending(number);
   endfunction
 
+  // Epoch number of a live epoch older than the awaited one's predecessor
+  // that a job names, 0 for none
+  function int held_behind(chf_job job, int awaited);
+    int number;
+    if (job.desc_error || job.completed) return 0;
+    number = named_number(job);
+    if (number > 0 && number < awaited - 1 && number <= int'(epochs.commits) &&
+        !epochs.epochs[number-1].retired_seen)
+      return number;
+    return 0;
+  endfunction
+
   // Jobs fetched behind a waiting job hold their epochs, so that with more
   // than the slots less two (EPOCH_CURRENT and the awaited epoch) the COMMIT
   // finds no slot and the unit stops. An epoch that software has not seen
@@ -388,22 +400,10 @@ class chf_env;
     if (first < 0) return;
     waiter  = sb.open_jobs[first];
     awaited = named_number(waiter);
-    for (int j = first + 1; j < sb.open_jobs.size(); j++) begin
-      chf_job behind;
-      int     number;
-      behind = sb.open_jobs[j];
-      if (behind.desc_error || behind.completed) continue;
-      number = named_number(behind);
-      if (number > 0 && number < awaited - 1 && number <= int'(epochs.commits) &&
-          !epochs.epochs[number-1].retired_seen)
-        named[number] = 1;
-    end
-    if (!job.desc_error) begin
+    for (int j = first + 1; j <= sb.open_jobs.size(); j++) begin
       int number;
-      number = named_number(job);
-      if (number > 0 && number < awaited - 1 && number <= int'(epochs.commits) &&
-          !epochs.epochs[number-1].retired_seen)
-        named[number] = 1;
+      number = held_behind((j < sb.open_jobs.size()) ? sb.open_jobs[j] : job, awaited);
+      if (number > 0) named[number] = 1;
     end
     limit = (epoch_slots() > 2) ? epoch_slots() - 2 : 0;
     if (named.num() <= limit) return;
