@@ -488,6 +488,7 @@ class chf_stall_test extends chf_epoch_test;
   longint take_cycle;
   longint take_accept;
   bit     late_commit;
+  bit     late_enable;
 
   function new(string name);
     super.new(name);
@@ -495,6 +496,7 @@ class chf_stall_test extends chf_epoch_test;
     take_cycle  = -1;
     take_accept = -1;
     late_commit = $test$plusargs("late_commit");
+    late_enable = $test$plusargs("late_enable");
   endfunction
 
   function longint last_beat(bit [31:0] low, longint bytes);
@@ -724,6 +726,75 @@ class chf_stall_test extends chf_epoch_test;
   endtask
 
   // ==========================================================================
+  // Stall condition met at the waiting job's own take
+  // ==========================================================================
+
+  // COMMIT (4) fills the last slot three takes after Y was posted, and it is
+  // the epoch that X waits for, so X binds. ENABLE is set before the posts so
+  // that X waits through the takes, or after COMMIT (4) with +late_enable.
+  task stall_own_take();
+    chf_job waiter;
+    chf_job behind;
+    setup();
+    next_epoch();
+    if (!late_enable) env.enable(1);
+    waiter = ray_job(16, 8'd4);
+    env.submit(waiter);
+    behind = ray_job(16, 8'd1);
+    env.submit(behind);
+    for (int e = 2; e <= 4; e++) next_epoch();
+    if (late_enable) env.enable(1);
+    require(waiter.policy == POLICY_BIND, "a job that the model predicts bound");
+
+    env.wait_done();
+    expect_current(4, "EPOCH_CURRENT after COMMIT (4)");
+    require(waiter.status_word[7:0] == JS_OK && waiter.results.num() == int'(waiter.count),
+            "X bound to epoch 4 at the take that fills the last slot");
+    require(behind.status_word[7:0] == JS_OK && behind.results.num() == int'(behind.count),
+            "Y bound to epoch 1");
+    ordinary_job();
+  endtask
+
+  // ==========================================================================
+  // Sequence S1 with the unit enabled throughout
+  // ==========================================================================
+
+  // The jobs behind X are fetched before they are looked up, which must not
+  // release the epochs that they name
+  task stall_enabled();
+    chf_job waiter;
+    chf_job behind   [$];
+    bit     accepted;
+    setup();
+    next_epoch();
+    env.enable(1);
+    waiter = ray_job(16, 8'd5);
+    env.submit(waiter);
+    for (int e = 1; e <= 3; e++) begin
+      if (e > 1) next_epoch();
+      behind.push_back(ray_job(16, 8'(e)));
+      env.submit(behind[behind.size()-1]);
+    end
+    next_epoch();
+
+    // COMMIT (5) is held or takes a slot released after the stall
+    env.reg_write_ok(REG_K, 32'd1900);
+    env.commit(accepted);
+    if (!accepted) tb_error("COMMIT of epoch 5 refused");
+    expect_stall(waiter);
+
+    env.wait_done();
+    env.wait_staging_free();
+    expect_current(5, "EPOCH_CURRENT after COMMIT (5)");
+    require(waiter.status_word[7:0] == JS_EPOCH_STALLED, "X failed with EPOCH_STALLED");
+    foreach (behind[i])
+      require(
+          behind[i].status_word[7:0] == JS_OK && behind[i].results.num() == int'(behind[i].count),
+          $sformatf("Y%0d bound to epoch %0d", i + 1, i + 1));
+    ordinary_job();
+  endtask
+
+  // ==========================================================================
   // Design review H1 with the epochs superseded before the jobs behind
   // ==========================================================================
 
@@ -771,6 +842,8 @@ class chf_stall_test extends chf_epoch_test;
       "stall_free_slot":   free_slot(1);
       "bind_free_slot":    free_slot(0);
       "waiter_old_epochs": waiter_old_epochs();
+      "stall_own_take":    stall_own_take();
+      "stall_enabled":     stall_enabled();
       default:             tb_error($sformatf("no stall case %s", name));
     endcase
   endtask
@@ -779,7 +852,7 @@ endclass
 function automatic chf_test create_stall_test(string name);
   chf_stall_test test;
   if (!(name inside {"stall_held_commit", "stall_ahead", "stall_free_slot", "bind_free_slot",
-                     "waiter_old_epochs"}))
+                     "waiter_old_epochs", "stall_own_take", "stall_enabled"}))
     return null;
   test = new(name);
   return test;
