@@ -197,6 +197,8 @@ Plusarg                   Effect
 ``+stripped``             Model without smooth blending, with ``+model_only``
 ``+late_commit``          ``stall_free_slot`` and ``bind_free_slot`` write COMMIT (4) after
                           the lookup of X
+``+late_enable``          ``stall_own_take`` sets ENABLE after COMMIT (4) instead of before
+                          the first post
 ``+stress_actions=<n>``   Driver actions of ``stress``, 300 by default
 ``+stress_wait_jobs``     ``stress`` reuses a slot only after the jobs of its epochs have
                           also completed, so that a retirement fault does not spread into
@@ -286,6 +288,15 @@ waiter_old_epochs      Design review H1: epochs 5 to 8 live, 5 to 7 held by jobs
                        writes are held, X for epoch 9, jobs for 5, 6 and 7 behind it and a
                        held COMMIT. X must bind to epoch 9 and complete, and each job behind
                        it binds or ends EPOCH_RETIRED
+stall_own_take         From reset, COMMIT (1), X for epoch 4 and Y for epoch 1, then COMMIT
+                       (2) to (4) with ENABLE set before the posts. COMMIT (4) fills the last
+                       slot three takes after Y was posted and is the epoch of X, so X must
+                       bind to epoch 4 and complete with every result matching the model, and
+                       Y completes. ``+late_enable`` sets ENABLE after COMMIT (4)
+stall_enabled          Sequence S1 with ENABLE set before the first post and COMMIT (5)
+                       straight after COMMIT (4). The jobs behind X are fetched early, and X
+                       must still end EPOCH_STALLED within 256 cycles while Y1 to Y3 bind and
+                       complete
 abort_running          Abort of a 300-ray job, more rays than slots, while AW and W are held
                        low, then slow writes with B delayed up to 1,000 cycles
 abort_unfetched        Abort before fetch, a later ABORT replacing an earlier one, ABORT of a
@@ -830,7 +841,8 @@ R5 d >= 2 * d_prev                          torus_hole, random
 R6 waiter bits of a freed slot              fill_error_reuse
 R7 epochs 5, 6 and 5                        epoch_wait
 H1 jobs behind a waiting job                waiter_old_epochs, stall_held_commit,
-                                            stall_ahead, stall_free_slot, bind_free_slot
+                                            stall_ahead, stall_free_slot, bind_free_slot,
+                                            stall_own_take, stall_enabled
 R8 results under write back-pressure        abort_running, write_hold
 R9 step rate                                perf, overlap_perf
 R10 full-file waiters, commit throughput    mshr_full, commit_perf, overlap_commit
