@@ -197,8 +197,8 @@ Plusarg                   Effect
 ``+stripped``             Model without smooth blending, with ``+model_only``
 ``+late_commit``          ``stall_free_slot`` and ``bind_free_slot`` write COMMIT (4) after
                           the lookup of X
-``+late_enable``          ``stall_own_take`` sets ENABLE after COMMIT (4) instead of before
-                          the first post
+``+early_enable``         ``stall_own_take`` sets ENABLE before the first post instead of
+                          before COMMIT (4)
 ``+stress_actions=<n>``   Driver actions of ``stress``, 300 by default
 ``+stress_wait_jobs``     ``stress`` reuses a slot only after the jobs of its epochs have
                           also completed, so that a retirement fault does not spread into
@@ -288,11 +288,11 @@ waiter_old_epochs      Design review H1: epochs 5 to 8 live, 5 to 7 held by jobs
                        writes are held, X for epoch 9, jobs for 5, 6 and 7 behind it and a
                        held COMMIT. X must bind to epoch 9 and complete, and each job behind
                        it binds or ends EPOCH_RETIRED
-stall_own_take         From reset, COMMIT (1), X for epoch 4 and Y for epoch 1, then COMMIT
-                       (2) to (4) with ENABLE set before the posts. COMMIT (4) fills the last
-                       slot three takes after Y was posted and is the epoch of X, so X must
-                       bind to epoch 4 and complete with every result matching the model, and
-                       Y completes. ``+late_enable`` sets ENABLE after COMMIT (4)
+stall_own_take         Sequence S4: X for epoch 4 and Y for epoch 1, then COMMIT (2) and (3),
+                       ENABLE and COMMIT (4). COMMIT (4) fills the last slot three takes after
+                       Y was posted and is the epoch of X, so X must bind to epoch 4 and
+                       complete with every result matching the model, and Y completes. With
+                       ``+early_enable`` ENABLE is set before the first post
 stall_enabled          Sequence S1 with ENABLE set before the first post and COMMIT (5)
                        straight after COMMIT (4). The jobs behind X are fetched early, and X
                        must still end EPOCH_STALLED within 256 cycles while Y1 to Y3 bind and

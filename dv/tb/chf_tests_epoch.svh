@@ -488,15 +488,15 @@ class chf_stall_test extends chf_epoch_test;
   longint take_cycle;
   longint take_accept;
   bit     late_commit;
-  bit     late_enable;
+  bit     early_enable;
 
   function new(string name);
     super.new(name);
-    budget      = 120000;
-    take_cycle  = -1;
-    take_accept = -1;
-    late_commit = $test$plusargs("late_commit");
-    late_enable = $test$plusargs("late_enable");
+    budget       = 120000;
+    take_cycle   = -1;
+    take_accept  = -1;
+    late_commit  = $test$plusargs("late_commit");
+    early_enable = $test$plusargs("early_enable");
   endfunction
 
   function longint last_beat(bit [31:0] low, longint bytes);
@@ -729,21 +729,23 @@ class chf_stall_test extends chf_epoch_test;
   // Stall condition met at the waiting job's own take
   // ==========================================================================
 
-  // COMMIT (4) fills the last slot three takes after Y was posted, and it is
-  // the epoch that X waits for, so X binds. ENABLE is set before the posts so
-  // that X waits through the takes, or after COMMIT (4) with +late_enable.
+  // Sequence S4. COMMIT (4) fills the last slot three takes after Y was
+  // posted, and it is the epoch that X waits for, so X binds. ENABLE is set
+  // before COMMIT (4), or before the first post with +early_enable.
   task stall_own_take();
     chf_job waiter;
     chf_job behind;
     setup();
     next_epoch();
-    if (!late_enable) env.enable(1);
+    if (early_enable) env.enable(1);
     waiter = ray_job(16, 8'd4);
     env.submit(waiter);
     behind = ray_job(16, 8'd1);
     env.submit(behind);
-    for (int e = 2; e <= 4; e++) next_epoch();
-    if (late_enable) env.enable(1);
+    next_epoch();
+    next_epoch();
+    if (!early_enable) env.enable(1);
+    next_epoch();
     require(waiter.policy == POLICY_BIND, "a job that the model predicts bound");
 
     env.wait_done();
