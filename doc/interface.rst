@@ -279,7 +279,8 @@ simply read again.
 
 Let W be a job that waits for a future epoch. Because the jobs behind W are
 not looked up, an epoch that is superseded after a job behind W was posted
-keeps its slot until W binds or fails. The slot of EPOCH_CURRENT is held as
+keeps its slot until W binds or fails. This holds whether or not the
+descriptor of that job has been fetched, because only its lookup counts. The slot of EPOCH_CURRENT is held as
 well, because only a later epoch can supersede it. Once every epoch slot is
 held in one of these two ways, no COMMIT can take a slot while W waits and W
 can never bind.
@@ -290,6 +291,9 @@ W is stalled when both of these hold while it waits:
 * since the first job behind W in the ring was posted, at least as many
   epochs as there are slots less one have taken their slots (three, and one
   in the formal build).
+
+A take that creates the epoch of W binds W, also when that take completes
+the condition, so W is stalled only while its epoch holds no slot.
 
 A stalled job fails with job status EPOCH_STALLED and sets ERROR_STATUS bit
 10. It admits no ray, closes and completes as any failed job does, and the
@@ -332,7 +336,7 @@ that was superseded before it was posted binds or fails depending on whether
 that epoch's slot is released before the job is looked up, and both outcomes
 can occur.
 
-The following table gives four sequences in the full build from reset, with
+The following table gives five sequences in the full build from reset, with
 CONTROL.ENABLE clear until the last step. Post means write the descriptor
 and advance RING_TAIL past it. After each COMMIT, software waits for
 STATUS.STAGING_BUSY to clear before the next staging write or COMMIT, apart
@@ -353,7 +357,13 @@ S3   COMMIT (1). Post X for epoch 5 and Y1 for      X fails with EPOCH_STALLED o
      COMMIT (5)                                     is held and takes the first slot
                                                     released
 S3a  As S3 without Y1 and Y2                        X binds to epoch 5 and completes
+S4   COMMIT (1). Post X for epoch 4 and Y for       X binds to epoch 4 when COMMIT (4)
+     epoch 1. COMMIT (2). COMMIT (3). Set           takes the last free slot. X and Y
+     CONTROL.ENABLE. COMMIT (4)                     complete
 ==== ============================================== ==================================
+
+S1, S2 and S4 end in the same way when CONTROL.ENABLE is set before the
+first post, whatever the order in which the descriptors are fetched.
 
 In S3 and S3a, X names EPOCH_CURRENT + 2 when it is looked up if the lookup
 comes before COMMIT (4), and EPOCH_CURRENT + 1 if it comes later. The outcome
