@@ -347,7 +347,7 @@ is held. ``chf_rayq`` then reports, in this order:
 * ``admit`` for each admitted ray (slot, entry, epoch slot, ray index), in
   ray order,
 * ``job_admitted`` when the job closes, with the number admitted and the code
-  OK, ABORTED, DESC_ERROR or EPOCH_RETIRED,
+  OK, ABORTED, DESC_ERROR, EPOCH_RETIRED or EPOCH_STALLED,
 * ``job_abort`` if an abort reaches the job after ``job_admitted``.
 
 An ABORT that names a job in a job slot is matched against the ring index of
@@ -356,6 +356,18 @@ the oldest entry, and the entry's abort flag is set and reported. The abort
 flags are kept per entry (``job_aborted``), because the scheduler looks up
 each ray's flag by its entry after the job slot has been given to a later
 job.
+
+Jobs are bound to epochs one at a time in ring order by a bind pointer
+that runs behind the fetch. The job at the bind pointer is looked up once
+its descriptor has returned. Its sequence number is registered before the
+compare in ``chf_epoch``, so the compare comes one cycle after the job
+reaches the bind pointer. A job whose epoch is live binds and takes its
+reference (``job_ref``). A job for a future epoch stays at the bind pointer
+and is compared again in every cycle, and the jobs behind it are not looked
+up, even when their descriptors have returned. At the first lookup of each job, ``chf_rayq_jobs``
+pulses ``job_fetched`` and then advances ``fetch_ptr``. Despite their names,
+both count lookups, not descriptor reads, so ``fetch_ptr`` is the ring index
+of the oldest job not yet looked up.
 
 Ray 0 of a job is never part of the burst walk. As soon as a descriptor
 has been read, and the job is neither failed nor aborted and has rays,
@@ -467,11 +479,27 @@ fetched jobs bound to it that are still admitting. ``job_ref`` and
 ``job_unref`` come from ``chf_rayq`` (a job waiting for a future epoch takes
 its reference when that epoch is committed and it binds). At each commit,
 every older live slot that is not yet superseded is marked superseded and
-records how many ring entries were posted but not yet fetched (RING_TAIL
-minus the fetch pointer, modulo the ring size). ``job_fetched`` pulses count
-that number down. A superseded slot is released when that number and its
-reference count are both zero and no lookup that hits it is binding a job in
-that cycle. The retirement report is separate. It names the successor of the
+records how many ring entries were posted but not yet looked up (RING_TAIL
+minus ``fetch_ptr``, modulo the ring size, less one for a ``job_fetched``
+pulse in that cycle). ``job_fetched`` pulses count that number down. A
+superseded slot is released when that number and its reference count are
+both zero and no lookup that hits it is binding a job in that cycle. A job
+whose descriptor has returned while it waits behind a job for a future epoch
+therefore still holds every slot superseded after it was posted, as the
+interface specification requires.
+
+A slot is held while it is live and either not superseded or still waiting
+for lookups. When every slot is held, no slot can be released before the job
+at the bind pointer binds, so a lookup of a future epoch then returns
+``EPOCH_STALLED`` instead of ``EPOCH_FUTURE``, and the job fails with that
+code. The cycle of a ``job_fetched`` pulse is left out, because the count
+drops one cycle later. ``chf_rayq_jobs`` acts on a stall only after the
+job's own first lookup has been counted. A lookup that hits a live slot
+returns ``EPOCH_LIVE`` before the stall is considered, so a take of the
+waiting job's own epoch, also when it fills the last free slot, binds the
+job. This is the stall condition of the interface specification, because
+every held superseded slot waits for a job behind the waiting one, and each
+of those slots was superseded by a take after that job was posted. The retirement report is separate. It names the successor of the
 last retired epoch (``retire_seq_o`` + 1) once that epoch has been committed
 and no slot holds it, which keeps the reports in sequence order with one
 compare per slot. A commit waits while the newest epoch is 128 ahead of the

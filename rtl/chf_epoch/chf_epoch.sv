@@ -87,10 +87,10 @@ module chf_epoch
   logic        [SLOTS-1:0] live_q;
   logic        [SLOTS-1:0] superseded_q;
   logic        [SLOTS-1:0] tokens_busy_q;
-  seq_t                    seq_q           [SLOTS];
-  scalars_t                scalars_q       [SLOTS];
-  count_t                  refcount_q      [SLOTS];
-  ring_count_t             unfetched_q     [SLOTS];
+  seq_t                    seq_q            [SLOTS];
+  scalars_t                scalars_q        [SLOTS];
+  count_t                  refcount_q       [SLOTS];
+  ring_count_t             awaiting_lookup_q[SLOTS];
   logic                    pending_q;
   seq_t                    current_q;
   logic                    token_request_q;
@@ -128,7 +128,8 @@ module chf_epoch
   assign take        = any_free && !window_full && (pending_q || commit_i);
   assign next_seq    = current_q + seq_t'(1);
 
-  // A fetch in the snapshot cycle is still counted in posted, so it is taken off here
+  // Entries posted and not yet looked up. job_fetched pulses at the first
+  // lookup of a job, and a pulse in the snapshot cycle is taken off here.
   assign posted      = (ring_tail_i - fetch_ptr_i) & ring_mask(ring_log2_i);
   assign snapshot    = (job_fetched_i && posted != '0) ? posted - ring_count_t'(1) : posted;
 
@@ -185,15 +186,17 @@ module chf_epoch
 
   assign lookup_distance = lookup_seq_i - current_q;
 
-  // A waiting job holds back every job behind it, so a superseded slot with
-  // jobs still unfetched can only be released after the waiter binds. With
-  // every slot held that way no commit can ever take one. The count drops one
-  // cycle after job_fetched, so the cycle of the pulse is left out.
+  // A waiting job holds back the lookup of every job behind it, so a
+  // superseded slot with jobs still to be looked up can only be released after
+  // the waiter binds. With every slot held that way no commit can ever take
+  // one. The count drops one cycle after job_fetched, so the cycle of the
+  // pulse is left out. A waiter whose own epoch takes the last slot hits it
+  // and binds, because a hit outranks the stall.
   logic [SLOTS-1:0] slot_held;
   logic             stalled;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_held
-    assign slot_held[s] = live_q[s] && (!superseded_q[s] || unfetched_q[s] != '0);
+    assign slot_held[s] = live_q[s] && (!superseded_q[s] || awaiting_lookup_q[s] != '0);
   end
 
   assign stalled = (&slot_held) && !job_fetched_i;
@@ -225,7 +228,7 @@ module chf_epoch
   // the next cycle.
   for (genvar s = 0; s < SLOTS; s++) begin : g_release
     assign release_pick[s] = live_q[s] && superseded_q[s] && !tokens_busy_q[s] &&
-        unfetched_q[s] == '0 && refcount_q[s] == '0 && count_up[s] == '0 &&
+        awaiting_lookup_q[s] == '0 && refcount_q[s] == '0 && count_up[s] == '0 &&
         !(lookup_valid_i && lookup_hit && lookup_index == epoch_t'(s));
     assign expected_live[s] = live_q[s] && seq_q[s] == retire_expected;
   end
@@ -262,12 +265,12 @@ module chf_epoch
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        live_q[s]        <= 1'b0;
-        superseded_q[s]  <= 1'b0;
-        tokens_busy_q[s] <= 1'b0;
-        seq_q[s]         <= '0;
-        refcount_q[s]    <= '0;
-        unfetched_q[s]   <= '0;
+        live_q[s]            <= 1'b0;
+        superseded_q[s]      <= 1'b0;
+        tokens_busy_q[s]     <= 1'b0;
+        seq_q[s]             <= '0;
+        refcount_q[s]        <= '0;
+        awaiting_lookup_q[s] <= '0;
       end else begin
         if (take_slot) begin
           live_q[s]        <= 1'b1;
@@ -284,9 +287,9 @@ module chf_epoch
         if (tokens_finished) tokens_busy_q[s] <= 1'b0;
 
         if (supersede) begin
-          unfetched_q[s] <= snapshot;
-        end else if (superseded_q[s] && job_fetched_i && unfetched_q[s] != '0) begin
-          unfetched_q[s] <= unfetched_q[s] - ring_count_t'(1);
+          awaiting_lookup_q[s] <= snapshot;
+        end else if (superseded_q[s] && job_fetched_i && awaiting_lookup_q[s] != '0) begin
+          awaiting_lookup_q[s] <= awaiting_lookup_q[s] - ring_count_t'(1);
         end
 
         refcount_q[s] <= refcount_q[s] + count_t'(count_up[s]) - count_t'(count_down[s]);
@@ -547,7 +550,7 @@ module chf_epoch
 
     a_retire_fetched :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(release_pick[s] && (unfetched_q[s] != '0 || !superseded_q[s])))
+        !(release_pick[s] && (awaiting_lookup_q[s] != '0 || !superseded_q[s])))
     else $error("chf_epoch: slot %0d released before it was superseded and drained", s);
 
     a_count_no_underflow :

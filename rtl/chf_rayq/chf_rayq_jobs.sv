@@ -115,7 +115,7 @@ module chf_rayq_jobs
   logic        [  JOBS-1:0]       live_q;
   logic        [  JOBS-1:0]       desc_done_q;
   logic        [  JOBS-1:0]       desc_error_q;
-  logic        [  JOBS-1:0]       fetched_q;
+  logic        [  JOBS-1:0]       looked_up_q;
   logic        [  JOBS-1:0]       aborted_q;
   logic        [  JOBS-1:0]       failed_q;
   logic        [  JOBS-1:0]       bound_q;
@@ -135,7 +135,7 @@ module chf_rayq_jobs
   job_ptr_t                       bind_ptr_q;
   job_ptr_t                       admit_ptr_q;
   logic        [      15:0]       request_ptr_q;
-  logic        [      15:0]       fetch_ptr_q;
+  logic        [      15:0]       lookup_ptr_q;
   logic        [      15:0]       ring_mask;
   job_ptr_t                       jobs_in_flight;
 
@@ -302,7 +302,7 @@ module chf_rayq_jobs
   logic        bind_retired;
   logic        bind_stalled;
   logic        bind_fire;
-  logic        fetch_count;
+  logic        lookup_count;
   logic        lookup_valid_q;
   seq_t        lookup_seq_q;
   job_status_e bind_code;
@@ -319,14 +319,16 @@ module chf_rayq_jobs
   assign bind_live     = bind_pending && !bind_fail_now && lookup_valid_q &&
       lookup_state_i == EPOCH_LIVE && !aborted_q[bind_job];
 
-  // The first lookup of a job still counts it among the unfetched jobs, so
-  // a stall seen there is only acted on once the job is counted as fetched
+  // The first lookup of a job still counts it among the jobs not looked up,
+  // so a stall seen there is only acted on once the job has been counted
   assign bind_stalled  = bind_pending && !bind_fail_now && lookup_valid_q &&
-      lookup_state_i == EPOCH_STALLED && !aborted_q[bind_job] && fetched_q[bind_job];
+      lookup_state_i == EPOCH_STALLED && !aborted_q[bind_job] && looked_up_q[bind_job];
   assign bind_fire = bind_fail_now || bind_abort || bind_live || bind_retired || bind_stalled;
 
-  // A job waiting for a future epoch counts as fetched at its first lookup
-  assign fetch_count = bind_pending && !fetched_q[bind_job] && (bind_fail_now || lookup_valid_q);
+  // Each job is counted once, at its first lookup. job_fetched_o and
+  // fetch_ptr_o carry this count to chf_epoch, so a job whose descriptor has
+  // returned but which has not been looked up still holds superseded slots.
+  assign lookup_count = bind_pending && !looked_up_q[bind_job] && (bind_fail_now || lookup_valid_q);
 
   always_comb begin
     if (desc_error_q[bind_job]) bind_code = JOB_DESC_ERROR;
@@ -351,17 +353,17 @@ module chf_rayq_jobs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bind_ptr_q  <= '0;
-      fetch_ptr_q <= '0;
+      bind_ptr_q   <= '0;
+      lookup_ptr_q <= '0;
     end else begin
       if (bind_fire) bind_ptr_q <= bind_ptr_q + 1'b1;
-      if (job_fetched_o) fetch_ptr_q <= (fetch_ptr_q + 16'd1) & ring_mask;
+      if (job_fetched_o) lookup_ptr_q <= (lookup_ptr_q + 16'd1) & ring_mask;
     end
   end
 
   // The pointer steps at the end of the job_fetched cycle, so a commit in that
-  // cycle still counts the job as posted and takes the pulse off itself
-  assign fetch_ptr_o = fetch_ptr_q;
+  // cycle still counts the job as not looked up and takes the pulse off itself
+  assign fetch_ptr_o = lookup_ptr_q;
 
   // ==========================================================================
   // Admission control, in ring order
@@ -479,7 +481,7 @@ module chf_rayq_jobs
       live_q        <= '0;
       desc_done_q   <= '0;
       desc_error_q  <= '0;
-      fetched_q     <= '0;
+      looked_up_q   <= '0;
       aborted_q     <= '0;
       failed_q      <= '0;
       bound_q       <= '0;
@@ -495,7 +497,7 @@ module chf_rayq_jobs
         live_q[alloc_job]        <= 1'b1;
         desc_done_q[alloc_job]   <= 1'b0;
         desc_error_q[alloc_job]  <= 1'b0;
-        fetched_q[alloc_job]     <= 1'b0;
+        looked_up_q[alloc_job]   <= 1'b0;
         aborted_q[alloc_job]     <= alloc_aborted;
         failed_q[alloc_job]      <= 1'b0;
         bound_q[alloc_job]       <= 1'b0;
@@ -509,7 +511,7 @@ module chf_rayq_jobs
         desc_error_q[desc_job] <= desc_beat_i.error;
       end
 
-      if (fetch_count) fetched_q[bind_job] <= 1'b1;
+      if (lookup_count) looked_up_q[bind_job] <= 1'b1;
 
       if (bind_fire) begin
         failed_q[bind_job]    <= !bind_live;
@@ -588,7 +590,7 @@ module chf_rayq_jobs
       retired_error_o      <= 1'b0;
       stalled_error_o      <= 1'b0;
     end else begin
-      job_fetched_o        <= fetch_count;
+      job_fetched_o        <= lookup_count;
       job_ref_o            <= bind_live;
       job_unref_o          <= close_fire && bound_q[admit_job];
       job_start_valid_o    <= bind_fire;
