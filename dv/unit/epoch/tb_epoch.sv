@@ -835,6 +835,94 @@ module tb_epoch;
     repeat (8) start_cycle();
   endtask
 
+  // The waiter is looked up before the commits, and a job for the newest
+  // epoch is posted after each of them. No superseded slot may be released
+  // before the jobs behind the waiter are looked up.
+  task automatic hold_until_lookup();
+    int waiter_seq;
+    int behind_first;
+    int behind_count;
+    waiter_seq   = (current + SLOTS) & 255;
+    behind_first = current;
+    start_cycle();
+    post_job(waiter_seq);
+    start_cycle();
+    post_job(current);
+    start_cycle();
+    fetch_job(0);
+    if (lookup_state !== EPOCH_FUTURE) fail("waiter not seen as waiting at its lookup");
+    behind_count = 1;
+    for (int take_count = 1; take_count < SLOTS; take_count++) begin
+      commit_and_wait();
+      repeat (6) start_cycle();
+      for (int seq = behind_first; seq != current; seq = (seq + 1) & 255) begin
+        if (!epoch_model[seq].live) fail($sformatf("epoch %0d released before its lookups", seq));
+      end
+      if (take_count < SLOTS - 1) begin
+        start_cycle();
+        post_job(current);
+        behind_count++;
+      end
+    end
+    start_cycle();
+    lookup_valid = 1'b1;
+    lookup_seq   = 8'(waiter_seq);
+    #1;
+    if (lookup_state !== EPOCH_STALLED) fail("waiter held by jobs not looked up is not stalled");
+    bind_waiting();
+    repeat (behind_count) begin
+      start_cycle();
+      fetch_job(0);
+      if (lookup_state !== EPOCH_LIVE) fail("job behind the waiter lost its epoch");
+    end
+    repeat (behind_count) begin
+      start_cycle();
+      admit_step();
+    end
+    repeat (8) start_cycle();
+    if (epoch_model[behind_first].live) fail("held epochs did not retire after the jobs behind");
+  endtask
+
+  // The take of the waiter's own epoch fills the last slot while a job
+  // behind holds every superseded one. The waiter must bind, never stall.
+  task automatic bind_at_last_slot();
+    int waiter_seq;
+    waiter_seq = (current + SLOTS - 1) & 255;
+    start_cycle();
+    post_job(waiter_seq);
+    start_cycle();
+    post_job(current);
+    start_cycle();
+    fetch_job(0);
+    if (lookup_state !== EPOCH_FUTURE) fail("waiter not seen as waiting at its lookup");
+    for (int take_count = 1; take_count < SLOTS; take_count++) begin
+      start_cycle();
+      commit       = 1'b1;
+      lookup_valid = 1'b1;
+      lookup_seq   = 8'(waiter_seq);
+      #1;
+      if (lookup_state === EPOCH_STALLED) fail("waiter stalled in the cycle of a take");
+      do begin
+        start_cycle();
+        lookup_valid = 1'b1;
+        lookup_seq   = 8'(waiter_seq);
+        #1;
+        if (lookup_state === EPOCH_STALLED) fail("waiter stalled by the take of its own epoch");
+      end while (staging_busy);
+    end
+    if (!epoch_model[waiter_seq].live) fail("own epoch of the waiter did not take a slot");
+    bind_waiting();
+    if (lookup_state !== EPOCH_LIVE) fail("waiter did not bind to its own epoch");
+    start_cycle();
+    fetch_job(0);
+    if (lookup_state !== EPOCH_LIVE) fail("job behind the waiter lost its epoch");
+    repeat (2) begin
+      start_cycle();
+      admit_step();
+    end
+    repeat (8) start_cycle();
+  endtask
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_ptr <= '0;
@@ -909,6 +997,8 @@ module tb_epoch;
     if (SLOTS >= 3) retire_in_sequence();
     stall_when_held();
     wait_without_stall();
+    hold_until_lookup();
+    bind_at_last_slot();
     for (int cycle = 0; cycle < CYCLES; cycle++) random_cycle();
     start_cycle();
 

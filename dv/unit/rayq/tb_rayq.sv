@@ -1117,6 +1117,89 @@ module tb_rayq;
     directed = 1'b0;
   endtask
 
+  task automatic commit_when_free();
+    while (tokens_busy) @(posedge clk);
+    want_commit = 1'b1;
+    @(posedge clk);
+    while (want_commit) @(posedge clk);
+  endtask
+
+  // With fetch running, the waiter is looked up and waits while the jobs
+  // behind it are fetched but not looked up. Each job behind names the
+  // newest epoch, and the next commit supersedes it. The superseded slots
+  // must stay held until those jobs are looked up, so the waiter stalls.
+  task automatic stall_after_fetch();
+    int first_post;
+    int lookups_before;
+    int timeout;
+    directed       = 1'b1;
+    stall_post     = posted;
+    first_post     = posted + 1;
+    lookups_before = lookups;
+    post_now(current_seq + 8'(CFG.epoch_slots), 5);
+    post_now(current_seq, 3);
+    wait_cycles(200);
+    if (!u_dut.u_jobs.desc_done_q[(int'(u_dut.u_jobs.bind_job)+1)%int'(CFG.jobs)]) begin
+      fail("descriptor of the job behind the waiter was not fetched");
+    end
+
+    for (int commit = 1; commit < int'(CFG.epoch_slots); commit++) begin
+      if (commit == int'(CFG.epoch_slots) - 1 && lookups != lookups_before + 1) begin
+        fail($sformatf("%0d lookups counted while the waiter waited", lookups - lookups_before));
+      end
+      commit_when_free();
+      if (commit < int'(CFG.epoch_slots) - 1) begin
+        wait_cycles(100);
+        post_now(current_seq, 3);
+        // The commit model reads RING_TAIL on the next edge
+        @(posedge clk);
+      end
+    end
+
+    for (timeout = 0; timeout < 2000 && !jobs[stall_post].closed; timeout++) @(posedge clk);
+    if (!jobs[stall_post].closed) fail("waiter behind fetched jobs did not close");
+    else if (jobs[stall_post].code != JOB_EPOCH_STALLED) fail("waiter behind fetched jobs bound");
+    for (timeout = 0; timeout < 5000 && completed < posted; timeout++) @(posedge clk);
+    for (int post = first_post; post < posted; post++) begin
+      if (jobs[post].code != JOB_OK || jobs[post].admitted != 3) begin
+        fail($sformatf("job %0d behind the stalled waiter did not complete", post));
+      end
+    end
+    directed = 1'b0;
+  endtask
+
+  // The waiter names the epoch whose commit fills the last slot, with a job
+  // behind it for the epoch current at the post. That take completes the
+  // stall condition, and the waiter must bind to it.
+  task automatic bind_at_last_slot();
+    int waiter_post;
+    int timeout;
+    directed    = 1'b1;
+    waiter_post = posted;
+    post_now(current_seq + 8'(CFG.epoch_slots) - 8'd1, 4);
+    post_now(current_seq, 3);
+    wait_cycles(200);
+    repeat (int'(CFG.epoch_slots) - 1) commit_when_free();
+    foreach (epochs[e]) begin
+      if (e < int'(CFG.epoch_slots) && !epochs[e].live) fail("own-epoch case left a slot free");
+    end
+    for (timeout = 0; timeout < 5000 && completed < posted; timeout++) @(posedge clk);
+    if (jobs[waiter_post].code != JOB_OK || jobs[waiter_post].admitted != 4) begin
+      fail("waiter did not bind to its own epoch at the last free slot");
+    end
+    if (jobs[waiter_post+1].code != JOB_OK || jobs[waiter_post+1].admitted != 3) begin
+      fail("job behind the waiter did not complete");
+    end
+    directed = 1'b0;
+  endtask
+
+  int lookups;
+
+  always @(posedge clk) begin
+    if (!rst_n) lookups <= 0;
+    else if (job_fetched) lookups <= lookups + 1;
+  end
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1260,6 +1343,16 @@ module tb_rayq;
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
+    stall_after_fetch();
+    for (int wait_cycles = 0; wait_cycles < 400 && !(idle && !tokens_busy); wait_cycles++) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    bind_at_last_slot();
+    for (int wait_cycles = 0; wait_cycles < 400 && !(idle && !tokens_busy); wait_cycles++) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
 
     if (completed != posted) fail($sformatf("%0d of %0d jobs completed", completed, posted));
     if (!idle) begin
@@ -1282,7 +1375,7 @@ module tb_rayq;
         codes[int'(JOB_OK)], codes[int'(JOB_ABORTED)], codes[int'(JOB_DESC_ERROR)],
         codes[int'(JOB_EPOCH_RETIRED)], codes[int'(JOB_EPOCH_STALLED)], late_aborts);
     $display("stalled waiter closed %0d cycles after fetch resumed", stall_wait);
-    if (codes[int'(JOB_EPOCH_STALLED)] != 1) fail("the stall case did not run");
+    if (codes[int'(JOB_EPOCH_STALLED)] != 2) fail("the stall cases did not run");
     $display("jobs %0d, rays %0d, steps %0d, replays %0d, finishes %0d, parks %0d", completed,
              admitted_rays, issues[PASS_STEP], issues[PASS_REPLAY], issues[PASS_FINISH], parks);
     $display("commits %0d, retirements %0d, aborts %0d, spurious wake-ups %0d", commits,
