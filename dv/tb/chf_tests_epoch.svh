@@ -579,6 +579,21 @@ class chf_stall_test extends chf_epoch_test;
     return job;
   endfunction
 
+  // The unit need not fetch ahead of a waiting job, so a descriptor that is
+  // never read is only noted
+  task wait_fetched(chf_job job);
+    int waited;
+    waited = 0;
+    while (last_beat(
+        env.ring.entry_address(job.ring_index), 32
+    ) < 0 && waited < 2000) begin
+      env.wait_cycles(16);
+      waited += 16;
+    end
+    if (waited >= 2000) tb_info($sformatf("%s: descriptor not fetched ahead", job.name()));
+    else tb_info($sformatf("%s: descriptor fetched ahead", job.name()));
+  endtask
+
   task setup();
     env.standard_setup();
     env.build_random_scene(8);
@@ -742,6 +757,7 @@ class chf_stall_test extends chf_epoch_test;
     env.submit(waiter);
     behind = ray_job(16, 8'd1);
     env.submit(behind);
+    if (early_enable) wait_fetched(behind);
     next_epoch();
     next_epoch();
     if (!early_enable) env.enable(1);
@@ -776,6 +792,7 @@ class chf_stall_test extends chf_epoch_test;
       if (e > 1) next_epoch();
       behind.push_back(ray_job(16, 8'(e)));
       env.submit(behind[behind.size()-1]);
+      wait_fetched(behind[behind.size()-1]);
     end
     next_epoch();
 
