@@ -294,9 +294,10 @@ stall_own_take         Sequence S4: X for epoch 4 and Y for epoch 1, then COMMIT
                        complete with every result matching the model, and Y completes. With
                        ``+early_enable`` ENABLE is set before the first post
 stall_enabled          Sequence S1 with ENABLE set before the first post and COMMIT (5)
-                       straight after COMMIT (4). The jobs behind X are fetched early, and X
-                       must still end EPOCH_STALLED within 256 cycles while Y1 to Y3 bind and
-                       complete
+                       straight after COMMIT (4). Each COMMIT waits up to 2,000 cycles for the
+                       descriptor of the job posted before it to be read, so Y1 to Y3 are
+                       fetched but not looked up. X must still end EPOCH_STALLED within 256
+                       cycles, and Y1 to Y3 bind and complete
 abort_running          Abort of a 300-ray job, more rays than slots, while AW and W are held
                        low, then slow writes with B delayed up to 1,000 cycles
 abort_unfetched        Abort before fetch, a later ABORT replacing an earlier one, ABORT of a
