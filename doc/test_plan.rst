@@ -197,6 +197,8 @@ Plusarg                   Effect
 ``+stripped``             Model without smooth blending, with ``+model_only``
 ``+late_commit``          ``stall_free_slot`` and ``bind_free_slot`` write COMMIT (4) after
                           the lookup of X
+``+early_enable``         ``stall_own_take`` sets ENABLE before the first post instead of
+                          before COMMIT (4)
 ``+stress_actions=<n>``   Driver actions of ``stress``, 300 by default
 ``+stress_wait_jobs``     ``stress`` reuses a slot only after the jobs of its epochs have
                           also completed, so that a retirement fault does not spread into
@@ -286,6 +288,16 @@ waiter_old_epochs      Design review H1: epochs 5 to 8 live, 5 to 7 held by jobs
                        writes are held, X for epoch 9, jobs for 5, 6 and 7 behind it and a
                        held COMMIT. X must bind to epoch 9 and complete, and each job behind
                        it binds or ends EPOCH_RETIRED
+stall_own_take         Sequence S4: X for epoch 4 and Y for epoch 1, then COMMIT (2) and (3),
+                       ENABLE and COMMIT (4). COMMIT (4) fills the last slot three takes after
+                       Y was posted and is the epoch of X, so X must bind to epoch 4 and
+                       complete with every result matching the model, and Y completes. With
+                       ``+early_enable`` ENABLE is set before the first post
+stall_enabled          Sequence S1 with ENABLE set before the first post and COMMIT (5)
+                       straight after COMMIT (4). Each COMMIT waits up to 2,000 cycles for the
+                       descriptor of the job posted before it to be read, so Y1 to Y3 are
+                       fetched but not looked up. X must still end EPOCH_STALLED within 256
+                       cycles, and Y1 to Y3 bind and complete
 abort_running          Abort of a 300-ray job, more rays than slots, while AW and W are held
                        low, then slow writes with B delayed up to 1,000 cycles
 abort_unfetched        Abort before fetch, a later ABORT replacing an earlier one, ABORT of a
@@ -830,7 +842,8 @@ R5 d >= 2 * d_prev                          torus_hole, random
 R6 waiter bits of a freed slot              fill_error_reuse
 R7 epochs 5, 6 and 5                        epoch_wait
 H1 jobs behind a waiting job                waiter_old_epochs, stall_held_commit,
-                                            stall_ahead, stall_free_slot, bind_free_slot
+                                            stall_ahead, stall_free_slot, bind_free_slot,
+                                            stall_own_take, stall_enabled
 R8 results under write back-pressure        abort_running, write_hold
 R9 step rate                                perf, overlap_perf
 R10 full-file waiters, commit throughput    mshr_full, commit_perf, overlap_commit
