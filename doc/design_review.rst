@@ -850,7 +850,8 @@ The following table gives the faults found.
        epoch binds it, also when that take completes the condition (section
        3.3.1, sequence S4). The design already did so, because a lookup that
        finds a live slot is decided before the stall
-     - Reading. S4 has no top-level test yet (known issue)
+     - Top-level test ``stall_own_take`` (sequence S4, also with
+       ``+early_enable``)
    * - J2
      - S1 of section 3.3.1 with CONTROL.ENABLE set before the first post.
        The design document counts the ring entries posted but not yet
@@ -865,5 +866,5 @@ The following table gives the faults found.
        design already counted lookups (``job_fetched`` pulses at a job's
        first lookup), so only the text of the design document was wrong.
        Section 6 of the design document now says so
-     - Reading. S1 with CONTROL.ENABLE set early has no top-level test yet
-       (known issue)
+     - Top-level test ``stall_enabled`` (S1 with CONTROL.ENABLE set before
+       the first post, each descriptor behind X read before the next COMMIT)

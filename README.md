@@ -233,11 +233,6 @@ Each line is a missed target, a check not yet run, or a known weakness.
   stress stimulus changed with the stalled-job rule and the table access of
   chf_box and chf_xform grew by one cycle no run meets it. It is listed in
   `dv/coverage/known_misses.list` and needs a directed stimulus.
-- Sequence S4 of interface specification section 3.3.1 (the take of the
-  waiting job's own epoch completes the stall condition) and S1 with
-  CONTROL.ENABLE set before the first post have no top-level test yet
-  (design review J1 and J2). Both were found in the text by review, and the
-  design was read to behave as the corrected text states.
 - The 256-cycle bound on a stalled job's status write was measured at the
   top level with COMMIT before and after the lookup (6 and 21 cycles), but
   not with the write channel held by the memory, which the bound leaves
