@@ -25,11 +25,12 @@ SOAK_TIMEOUT ?= 3600
 
 CI_STEPS := lint elab coverage formal mutants
 
-# Each step runs on its own, so that the log gives the cost of each
+# Each step runs on its own, so that the log gives the cost of each. The
+# mutant step takes its unmutated runs from the coverage step just before it.
 ci:
 	@set -e; for step in $(CI_STEPS); do \
 	  TIMEFORMAT="ci: step $$step wall %R s, user %U s, sys %S s"; \
-	  time $(MAKE) --no-print-directory $$step; \
+	  time $(MAKE) --no-print-directory $$step MUTANT_BASELINE=build/cov/regress.log; \
 	done
 
 # ============================================================================
@@ -106,10 +107,12 @@ formal:
 # Mutation check
 # ============================================================================
 
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT  ?= 300
+MUTANT_BASELINE ?=
 
 mutants:
-	python3 scripts/mutants.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	python3 scripts/mutants.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(MUTANT_BASELINE),--baseline-log $(MUTANT_BASELINE))
 
 # ============================================================================
 # Models and housekeeping

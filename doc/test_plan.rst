@@ -1415,6 +1415,17 @@ a group is rebuilt when any one of its files changes. A fault that changes
 a class header still rebuilds every file that includes it, which is most of
 the top-level bench for M24.
 
+``make ci`` runs the mutant step with ``MUTANT_BASELINE=build/cov/regress.log``,
+so the unmutated runs are shared with the coverage step, which has just run
+every killing test and seed on the full build of the same tree. A bench
+whose killing tests that log reports as passed is not run again unmutated.
+Its unmutated build is still made when it has several mutants, because they
+reuse its objects, and it is left out when it has one (the top-level bench,
+cone, ram, box and xform), because that mutant is then built whole for about
+the cost of the unmutated build alone. A bench with a test that the log does
+not report as passed is built and run unmutated as above, and ``make
+mutants`` on its own reads no log.
+
 The eqy proof and the top-level bench start first, and the mutants of a
 bench are queued as soon as its unmutated build is done. ``--jobs`` sets the
 number of builds and runs side by side, each with one compile job. Every

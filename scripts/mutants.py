@@ -297,6 +297,32 @@ def build_baseline(top, test):
     return tree, build(tree, test)
 
 
+def regression_label(test, seed):
+    """The name under which scripts/regress.py reports this test on the full build."""
+    name, *plusargs = test.split()
+    kind, _, name = name.partition("/")
+    if plusargs:
+        return None
+    if kind == "unit":
+        return f"{name} full seed {seed}"
+    return f"top full +test={name} seed {seed}"
+
+
+def regression_passes(path):
+    """Labels of the runs that a finished regression log reports as passed."""
+    if path is None or not path.is_file():
+        return set()
+    lines = path.read_text(errors="replace").splitlines()
+    if not any(re.fullmatch(r"\d+ passed, \d+ failed", line) for line in lines):
+        return set()
+    passes = set()
+    for line in lines:
+        found = re.match(r"PASS (.*? seed \S+)", line)
+        if found:
+            passes.add(found.group(1))
+    return passes
+
+
 # ============================================================================
 # Equivalence
 # ============================================================================
@@ -354,6 +380,8 @@ def main():
     parser.add_argument("--only", help="comma-separated mutant ids")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--baseline-log", type=Path,
+                        help="regression log of this tree whose passing runs stand as baselines")
     args = parser.parse_args()
     os.chdir(ROOT)
     process_group.kill_on_signals()
@@ -381,6 +409,16 @@ def main():
         if mutant["result"] != "equivalent":
             benches.setdefault(bench(mutant["test"])[0], []).append(mutant)
     counts = {"killed": 0, "equivalent": 0, "survived": 0, "error": 0}
+
+    # Killing tests that passed in the regression of the same tree are not run
+    # again unmutated. A bench with one mutant is then built only mutated,
+    # because its unmutated build would cost as much as the rebuild it saves.
+    passes = regression_passes(args.baseline_log)
+    reported = {}
+    for top, group in benches.items():
+        labels = [regression_label(mutant["test"], mutant["seed"]) for mutant in group]
+        if all(label in passes for label in labels):
+            reported[top] = sorted(set(labels))
     baseline_failures = 0
     spent_by_kind = {}
 
@@ -408,6 +446,14 @@ def main():
                    for mutant in proofs}
         order = sorted(benches, key=lambda top: (top != "tb_chf_top", -len(benches[top])))
         for top in order:
+            if top in reported:
+                for label in reported[top]:
+                    print(f"PASS baseline {label} in {args.baseline_log}", flush=True)
+            if top in reported and len(benches[top]) == 1:
+                mutant = benches[top][0]
+                pending[pool.submit(timed, run_mutant, mutant, None,
+                                    args.timeout)] = ("mutant", mutant)
+                continue
             pending[pool.submit(timed, build_baseline, top,
                                 benches[top][0]["test"])] = ("build", top)
         while pending:
@@ -422,7 +468,7 @@ def main():
                     print(f"BUILD baseline {item} {costs(spent)}", flush=True)
                     reference = None if problem else tree / f"obj_{item}"
                     runs = []
-                    for mutant in benches[item]:
+                    for mutant in [] if item in reported else benches[item]:
                         if (mutant["test"], mutant["seed"]) not in runs:
                             runs.append((mutant["test"], mutant["seed"]))
                     for test, seed in runs:
