@@ -17,7 +17,7 @@ from process_group import TOTAL, cost, kill_on_signals, run_group
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = Path("build")
 TOP_BUILDS = ["full", "stripped"]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/harness.vlt"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # The counters make the largest benches' C++ too slow to compile at -O2 in
 # a few large groups, so coverage builds use -O1 and one object per file.
