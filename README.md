@@ -78,7 +78,7 @@ which runs, in this order:
 | `make elab` | Yosys through read_slang: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Every test of `make test` (every unit test and the top-level suite on both builds, eight seeds of the scene-change stress test among them), built with Verilator line and user coverage, the run-time code at -O1. It fails on any failing test not listed in `dv/known_failures.list`, then merges the data and fails on a missing data file, tool or report section, an unparsed line, an exclusion that matches nothing, a unit below 90% of its lines or branches, or a cover point of the test plan not reached, unless `dv/coverage/known_misses.list` lists it with its reason. The report is `build/cov/report.txt` |
 | `make formal` | The SymbiYosys proofs of the formal build (8 rays, two epoch slots, two MSHRs), one job per file in `formal/`. Any status but PASS fails |
-| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its test, and the one equivalent mutant proved equal with eqy. It prints the killed, equivalent, waived, survived and error counts, and a survivor, a build error, a time-out, an undecided proof or a failing unmutated run fails |
+| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each planted in a copy of the tree and run against its test, and the one equivalent mutant proved equal with eqy. It prints the killed, equivalent, waived, survived and error counts, and a survivor, a build error, a time-out, an undecided proof or a failing unmutated run fails. Under `make ci` a bench whose killing tests passed in the coverage step just before is not run again unmutated, and a bench with one mutant is built only mutated (test plan, section 12.2) |
 
 `make coverage` runs the same tests as `make test`, so CI runs it in place
 of `make test`, which stays the quicker target for a change. A test listed
