@@ -180,8 +180,24 @@ the first pass ended after 20 minutes at a peak of 4.4 GB, and 3,104
 violations were left. Global routing had no overflow in either run, and
 worst setup slack after global routing was +818.7 and +934.7 ps. The
 router writes its first DRC report only after its fifth pass, so the types,
-layers and places of the violations are not yet known. No module has been
-laid out with the present set-up.
+layers and places of the violations are not yet known.
+
+chf_regs (8,023 cells, 4,102.9 µm² after synthesis) was the first module
+run with the present set-up. Its die is 113.1 µm at 35.2% utilization,
+with 8,128 pin slots. Global routing had no overflow (M2 21.5%, M3 22.4%,
+M4 9.7% used), and worst setup slack after global routing was +915.1 ps
+with no hold violation at the slow corner. The first detailed routing pass
+took 27.5 minutes (46.8 CPU-minutes, 5.8 GB peak) and left 3,916
+violations, most of them on M2 (1,098 end-of-line keep-out, 386 recheck,
+278 shorts, 203 end-of-line spacing), then M3 (235 recheck, 215 shorts,
+156 keep-out, 125 spacing) and M4 (579 recheck, 209 keep-out, 119 shorts),
+with 60 cut spacing violations on V3. M5 to M7 hold 40. The run was stopped 5 minutes into the second pass, with 3,233
+violations left, to keep the machine free for CI, so it is no attempt,
+and because the router writes its DRC report only from the fifth pass,
+whether the violations sit at the pins, the die edge or in the core is
+not known. Most of them are on M2 and M3, where the cells' pins are
+reached, and M4 carries both the left and right pins and core routing. No module has completed detailed routing with
+the present set-up.
 
 The following table gives the cells, area and worst setup slack of every
 unit after synthesis with the hierarchy kept, at 2.5 ns and the slow corner,
@@ -326,8 +342,10 @@ Each line is a missed target, a check not yet run, or a known weakness.
     3,334 violations at 8.8 GB, 40 minutes into its first detailed routing
     pass.
   - chf_regs was killed by the kernel for memory that other runs held, at
-    5.8 GB in its first detailed routing pass with 2,588 violations, and
-    was not run again.
+    5.8 GB in its first detailed routing pass with 2,588 violations. With
+    the present set-up its first detailed routing pass left 3,916
+    violations, and the run was stopped in the second pass to free the
+    machine for CI (layout section above). Neither is an attempt.
   - chf_fold failed detailed routing twice with the 1,350 port bits it had
     before the parameter views (about 2,400 violations after more than two
     hours) and was not run again after its port count fell to 670.
