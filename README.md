@@ -123,8 +123,8 @@ on the present RTL and scenes, and a missed target fails its test.
 | Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 98.7% of all branches, every cover group bin, cover property and `stress` counter of the test plan but one reached (known issues), 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
 | Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles | `make formal` |
-| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | missed: chf_bcache −87.9 ps and chf_result −34.7 ps, both on paths from the fill FIFO's read pointer in chf_bcache (known issues); chf_rayq +796.3, chf_xform +950.0, chf_cone +986.6, chf_fold +1,014.8, chf_trilin +1,022.5, chf_box +1,094.1, chf_regs +1,160.5, chf_mem +1,364.8, chf_top +1,457.9, chf_epoch +1,684.1 | `make synth`, on the tree before the epoch copy macros and the result record macro |
-| Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 785,738 cells, 196,755.9 µm², 195 macros, total negative slack −193.6 ps; 92 minutes of wall time and 3.0 GB of peak memory on a loaded machine | `make synth`, same tree |
+| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | every unit positive: chf_bcache +94.1 ps (from the indirection lookup register through the MSHR compares into the wait counts of chf_bcache_waiters), chf_rayq +739.1, chf_xform +872.0, chf_regs +939.3, chf_cone +976.7, chf_fold +1,014.9, chf_trilin +1,041.3, chf_result +1,089.1, chf_box +1,116.1, chf_mem +1,333.6, chf_top +1,457.9, chf_epoch +1,709.1 | `make synth` |
+| Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 723,960 cells, 191,321.6 µm², 205 macros, no negative slack; 131 minutes of wall time, 4,947 CPU-seconds and 2.3 GB of peak memory on a loaded machine | `make synth` |
 | Units changed by the registered fill head, token index and statistics events and the done queue RAM, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | chf_bcache 206,715 cells, 79,236.9 µm², 132 macros, +54.8 ps; chf_xform 141,354 cells, 26,178.4 µm², +838.0 ps; chf_box 77,819 cells, 30,069.4 µm², +742.3 ps; chf_result 27,005 cells, 5,538.0 µm², 6 macros, +1,426.4 ps; chf_epoch 5,907 cells, 2,797.1 µm², 8 macros, +1,094.9 ps | `make synth-unit UNIT=<unit> BUILD=full` |
 | Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros and the result record macro |
 | Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset, on an earlier netlist of 662,041 cells | `make netlist-check` |
@@ -201,25 +201,25 @@ the present set-up.
 
 The following table gives the cells, area and worst setup slack of every
 unit after synthesis with the hierarchy kept, at 2.5 ns and the slow corner,
-for the layout build (`make netlist`) and the full build (`make synth`),
-both on the tree before the epoch copy macros and the result record macro,
-and the modules that cover each unit in `make pnr`. With those two changes
-chf_epoch is 5,858 cells in the layout build and chf_result 21,735 (`make
-synth-unit UNIT=<unit> BUILD=layout`).
+for the layout build (`make netlist`, on the tree before the epoch copy
+macros and the result record macro) and the full build (`make synth`, on
+the present tree), and the modules that cover each unit in `make pnr`. With
+those two changes chf_epoch is 5,858 cells in the layout build and
+chf_result 21,735 (`make synth-unit UNIT=<unit> BUILD=layout`).
 
 | Unit | Layout cells | Layout area | Layout slack | Full cells | Full area | Full slack | Laid out as |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| chf_regs | 7,979 | 4,172.0 µm² | +1,082.6 ps | 7,972 | 4,180.7 µm² | +1,160.5 ps | chf_regs |
-| chf_mem | 10,598 | 1,434.7 µm² | +1,412.3 ps | 10,597 | 1,430.9 µm² | +1,364.8 ps | chf_mem |
-| chf_fold | 18,935 | 3,558.4 µm² | +1,035.6 ps | 19,128 | 4,232.4 µm² | +1,014.8 ps | chf_fold |
-| chf_result | 35,938 | 5,244.4 µm² | +521.6 ps | 39,398 | 6,677.6 µm² | −34.7 ps | chf_result |
-| chf_epoch | 49,170 | 6,681.9 µm² | +1,706.8 ps | 49,754 | 6,735.5 µm² | +1,684.1 ps | chf_epoch |
-| chf_trilin | 54,782 | 7,371.2 µm² | +1,117.8 ps | 55,886 | 7,464.4 µm² | +1,022.5 ps | chf_trilin_lane |
-| chf_rayq | 62,983 | 10,861.2 µm² | +903.5 ps | 69,668 | 13,410.8 µm² | +796.3 ps | chf_rayq_admit, chf_rayq_jobs, chf_rayq_sched, chf_rayq_prefetch |
-| chf_box | 80,063 | 30,235.3 µm² | +1,154.1 ps | 81,060 | 30,326.4 µm² | +1,094.1 ps | chf_box_lane, chf_box_floor, chf_box_fifo, chf_box_tables |
-| chf_cone | 106,005 | 16,452.6 µm² | +1,053.7 ps | 106,898 | 17,186.7 µm² | +986.6 ps | chf_cone_seed, chf_cone_quotient, chf_cone_recip, chf_cone_sqrt |
-| chf_bcache | 106,659 | 32,408.4 µm² | +76.8 ps | 205,404 | 79,125.5 µm² | −87.9 ps | not covered |
-| chf_xform | 140,851 | 26,011.1 µm² | +919.7 ps | 139,948 | 25,982.3 µm² | +950.0 ps | chf_xform_lane |
+| chf_regs | 7,979 | 4,172.0 µm² | +1,082.6 ps | 8,139 | 4,185.2 µm² | +939.3 ps | chf_regs |
+| chf_mem | 10,598 | 1,434.7 µm² | +1,412.3 ps | 10,607 | 1,429.3 µm² | +1,333.6 ps | chf_mem |
+| chf_fold | 18,935 | 3,558.4 µm² | +1,035.6 ps | 19,157 | 4,241.9 µm² | +1,014.9 ps | chf_fold |
+| chf_result | 35,938 | 5,244.4 µm² | +521.6 ps | 26,975 | 5,536.5 µm² | +1,089.1 ps | chf_result |
+| chf_epoch | 49,170 | 6,681.9 µm² | +1,706.8 ps | 5,841 | 2,786.8 µm² | +1,709.1 ps | chf_epoch |
+| chf_trilin | 54,782 | 7,371.2 µm² | +1,117.8 ps | 55,119 | 7,401.7 µm² | +1,041.3 ps | chf_trilin_lane |
+| chf_rayq | 62,983 | 10,861.2 µm² | +903.5 ps | 69,350 | 13,382.1 µm² | +739.1 ps | chf_rayq_admit, chf_rayq_jobs, chf_rayq_sched, chf_rayq_prefetch |
+| chf_box | 80,063 | 30,235.3 µm² | +1,154.1 ps | 75,357 | 29,887.1 µm² | +1,116.1 ps | chf_box_lane, chf_box_floor, chf_box_fifo, chf_box_tables |
+| chf_cone | 106,005 | 16,452.6 µm² | +1,053.7 ps | 106,110 | 17,105.4 µm² | +976.7 ps | chf_cone_seed, chf_cone_quotient, chf_cone_recip, chf_cone_sqrt |
+| chf_bcache | 106,659 | 32,408.4 µm² | +76.8 ps | 206,987 | 79,288.8 µm² | +94.1 ps | not covered |
+| chf_xform | 140,851 | 26,011.1 µm² | +919.7 ps | 140,246 | 26,070.3 µm² | +872.0 ps | chf_xform_lane |
 
 The following table gives every module that has completed `make pnr
 UNIT=<module>` on the present RTL of its unit, with the figures of `make
@@ -290,19 +290,9 @@ Each line is a missed target, a check not yet run, or a known weakness.
   `set_thrash` has a margin above its grid's clearance on purpose, named at
   the call. Every other builder and baked instance box contains the cells of
   its baked field, checked by the scene builder and by `bake_scene.py`.
-- `make synth` missed the 2.5 ns clock of the full build by 87.9 ps, on
-  paths from the read pointer of chf_bcache's fill FIFO through the fill
-  index and the per-slot wait-record compares of the 260 ray slots into the
-  wake-up outputs of chf_bcache_waiters (−87.9 ps) and the statistics
-  counters of chf_result (−34.7 ps). The fill FIFO's head entry is now
-  registered ahead of the compares, and chf_result registers the statistics
-  events. With that, `make synth-unit UNIT=chf_bcache BUILD=full` has
-  +54.8 ps (206,715 cells), with +168.5 ps from the fill head register to
-  `wake_valid_o` under the 500 ps output delay. chf_result has +1,426.4 ps.
-  `make synth` has not been run on this tree, so the paths between units
-  are not yet timed again. A brick fill beat is now written two cycles after
-  it arrives at the earliest, one later than before (design document,
-  section 7.5).
+- A brick fill beat is written two cycles after it arrives at the earliest,
+  one later than before the fill FIFO's head entry was registered to meet
+  the full build's clock (design document, section 7.5).
 - The tag store of chf_bcache's indirection cache is 29,213 cells in the
   layout build against 5,720 for the brick tags, and 29,299 against 21,893
   in the full build. It was not made smaller. Its 27-bit keys and the range
@@ -362,11 +352,10 @@ Each line is a missed target, a check not yet run, or a known weakness.
   by `make synth` and `make netlist`.
 - No release is made. A release needs every module of the layout list
   through `make pnr`, a top-level test passed on the synthesized netlist,
-  every unit positive in `make synth`, and no hang in the known issues. None
-  of the four holds: the layout misses are listed below, no netlist test has
-  passed, `make synth` has not been run since chf_bcache and chf_result
-  missed the full build's clock, and a way waiter's turn can still be lost
-  without a bound (O2 and O7 above).
+  every unit positive in `make synth`, and no hang in the known issues.
+  Only the third holds (+94.1 ps worst): the layout misses are listed
+  below, no netlist test has passed, and a way waiter's turn can still be
+  lost without a bound (O2 and O7 above).
 - No top-level test has passed on the synthesized netlist. `make
   netlist-check` builds its test as one Verilator library for each module
   that chf_top places (19 blocks, because synthesis dissolves the modules of
