@@ -132,23 +132,24 @@ on the present RTL and scenes, and a missed target fails its test.
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
 The last whole run of `.ci/run` on a clean clone with an empty HOME, on
-an eight-core machine with no other large job, passed in 3,501 s of wall
-time and 15,167 s of CPU time (user and system). Its steps took the times
-below.
+an eight-core machine that also ran `make synth` on one core, passed in
+3,551 s of wall time and 13,564 s of CPU time (user and system). Its steps
+took the times below.
 
 | Step | Wall | CPU (user and system) | Result |
 | --- | --- | --- | --- |
-| `make lint` | 45 s | 46 s | both builds clean |
-| `make elab` | 61 s | 62 s | both builds clean |
-| `make coverage` | 1,297 s | 7,967 s | 246 passed, 0 failed; 99.3% of lines and 98.7% of branches, one cover point known missed |
-| `make formal` | 228 s | 727 s | 7 of 7 proofs pass |
-| `make mutants` | 1,870 s | 6,366 s | 29 killed, 1 proved equivalent, none waived or survived |
+| `make lint` | 42 s | 43 s | both builds clean |
+| `make elab` | 56 s | 57 s | both builds clean |
+| `make coverage` | 1,774 s | 8,247 s | 252 passed, 0 failed; 99.3% of lines and 98.7% of branches, one cover point known missed |
+| `make formal` | 210 s | 708 s | 7 of 7 proofs pass |
+| `make mutants` | 1,467 s | 4,506 s | 29 killed, 1 proved equivalent, none waived or survived; the unmutated runs taken from the coverage step |
 
-From its CPU time the whole run needs at least 126 minutes on two cores,
-above the 120-minute limit of CI (known issues). The largest single tasks
-are the cache bench's instrumented build (1,266 CPU-seconds in an earlier
-run of the same RTL), its rebuild for each of its seven mutants (about 250
-to 290 CPU-seconds each), and the top-level builds (about 540 each). This
+From its CPU time the whole run needs at least 113 minutes on two cores,
+close to the 120-minute limit of CI (known issues). The largest single
+tasks are the cache bench's instrumented build (about 1,340 CPU-seconds),
+its rebuild for each of its seven mutants (about 200 to 290 CPU-seconds
+each), the top-level builds (about 800 CPU-seconds each when instrumented)
+and the 176 instrumented top-level runs (about 3,100 CPU-seconds together). This
 is an estimate, not a run on two cores. `make perf` and `make model` are
 not part of CI. `make model` runs four message-model runs that must pass
 (the longest 174 to 208 s) and four with an older rule that must fail on
