@@ -146,11 +146,12 @@ took the times below.
 
 From its CPU time the whole run needs at least 113 minutes on two cores,
 close to the 120-minute limit of CI (known issues). The largest single
-tasks are the cache bench's instrumented build (about 1,340 CPU-seconds),
-its rebuild for each of its seven mutants (about 200 to 290 CPU-seconds
-each), the top-level builds (about 800 CPU-seconds each when instrumented)
-and the 176 instrumented top-level runs (about 3,100 CPU-seconds together). This
-is an estimate, not a run on two cores. `make perf` and `make model` are
+tasks are the cache bench's instrumented build (1,342 CPU-seconds in a
+separate build), its rebuild for each of its seven mutants (about 200 to
+290 CPU-seconds each), the two instrumented top-level builds (850 and 797
+CPU-seconds in a partial `make coverage` run) and the 176 instrumented
+top-level runs (about 3,100 CPU-seconds together, derived from the same
+partial run). This is an estimate, not a run on two cores. `make perf` and `make model` are
 not part of CI. `make model` runs four message-model runs that must pass
 (the longest 174 to 208 s) and four with an older rule that must fail on
 their property (C2 hold, O1 flag, C3 released record and the earlier turn
@@ -405,12 +406,18 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_bcache_waiters stay counted as missed, and `scripts/coverage.py`
   judges that a file needs a coverage point from its text, not from the
   elaborated design.
-- `.ci/run` takes 15,167 CPU-seconds, so a machine of two cores would need
-  about 126 minutes, over the 120-minute limit of CI and twice the target
-  of 7,200 CPU-seconds. This is an estimate from the eight-core run above.
-  The cache bench takes most of it (an instrumented build of over 1,000
-  CPU-seconds and a full rebuild for each of its seven mutants, because a
-  one-line change alters most of its generated C++ and the shared
-  precompiled header), then the top-level builds. ccache found no hit in
-  a clean build and was not kept. The eqy proof of M29 now runs on the
-  formal build (135 CPU-seconds, was 570).
+- `.ci/run` takes 13,564 CPU-seconds, so a machine of two cores would need
+  at least 113 minutes, close to the 120-minute limit of CI, against a
+  target of 7,200 CPU-seconds, which is missed after two attempts. This is
+  an estimate from the eight-core run above. The coverage step takes 8,247
+  CPU-seconds (the cache bench's instrumented build, the two instrumented
+  top-level builds and the 176 top-level runs), the mutants 4,506 (mostly
+  the seven rebuilds of the cache bench, because a one-line change alters
+  most of its generated C++ and the shared precompiled header) and the
+  proofs 708. The mutant step now takes its unmutated runs from the
+  coverage step (1,860 CPU-seconds less than the run before). Measured and
+  not kept: ccache (no hit in a clean build), split C++ functions, object
+  reuse across a mutant rebuild, -O0 mutants, and leaving the testbench out
+  of coverage instrumentation (under 2% of the generated C++, no build time
+  saved). The eqy proof of M29 runs on the formal build (135
+  CPU-seconds).
