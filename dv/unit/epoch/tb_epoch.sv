@@ -835,6 +835,17 @@ module tb_epoch;
     repeat (8) start_cycle();
   endtask
 
+  // Waiter for a future epoch, then one job for the current epoch
+  task automatic post_waiter_and_job_behind(int waiter_seq);
+    start_cycle();
+    post_job(waiter_seq);
+    start_cycle();
+    post_job(current);
+    start_cycle();
+    fetch_job(0);
+    if (lookup_state !== EPOCH_FUTURE) fail("waiter not seen as waiting at its lookup");
+  endtask
+
   // The waiter is looked up before the commits, and a job for the newest
   // epoch is posted after each of them. No superseded slot may be released
   // before the jobs behind the waiter are looked up.
@@ -844,13 +855,7 @@ module tb_epoch;
     int behind_count;
     waiter_seq   = (current + SLOTS) & 255;
     behind_first = current;
-    start_cycle();
-    post_job(waiter_seq);
-    start_cycle();
-    post_job(current);
-    start_cycle();
-    fetch_job(0);
-    if (lookup_state !== EPOCH_FUTURE) fail("waiter not seen as waiting at its lookup");
+    post_waiter_and_job_behind(waiter_seq);
     behind_count = 1;
     for (int take_count = 1; take_count < SLOTS; take_count++) begin
       commit_and_wait();
@@ -888,13 +893,7 @@ module tb_epoch;
   task automatic bind_at_last_slot();
     int waiter_seq;
     waiter_seq = (current + SLOTS - 1) & 255;
-    start_cycle();
-    post_job(waiter_seq);
-    start_cycle();
-    post_job(current);
-    start_cycle();
-    fetch_job(0);
-    if (lookup_state !== EPOCH_FUTURE) fail("waiter not seen as waiting at its lookup");
+    post_waiter_and_job_behind(waiter_seq);
     for (int take_count = 1; take_count < SLOTS; take_count++) begin
       start_cycle();
       commit       = 1'b1;
