@@ -579,14 +579,19 @@ module tb_epoch;
     end
   endtask
 
+  // Lookup request, settled before the compare is read
+  task automatic drive_lookup(input int seq);
+    lookup_valid = 1'b1;
+    lookup_seq   = 8'(seq);
+    #1;
+  endtask
+
   // Bind the oldest waiting job once its epoch is live, and drop it as the
   // ray queue fails it when every slot is held
   task automatic bind_waiting();
     foreach (jobs[i]) begin
       if (jobs[i].state == JOB_WAITING) begin
-        lookup_valid = 1'b1;
-        lookup_seq   = 8'(jobs[i].seq);
-        #1;
+        drive_lookup(jobs[i].seq);
         if (lookup_state == EPOCH_LIVE) begin
           jobs[i].state = JOB_ADMITTING;
           jobs[i].slot  = int'(lookup_slot);
@@ -797,9 +802,7 @@ module tb_epoch;
     fetch_job(1);
     if (lookup_state !== EPOCH_FUTURE) fail("waiter not seen as waiting at its fetch");
     start_cycle();
-    lookup_valid = 1'b1;
-    lookup_seq   = 8'(waiter_seq);
-    #1;
+    drive_lookup(waiter_seq);
     if (lookup_state !== EPOCH_STALLED) fail("waiter with every slot held is not stalled");
     bind_waiting();
     start_cycle();
@@ -826,9 +829,7 @@ module tb_epoch;
     fetch_job(0);
     repeat (3) begin
       start_cycle();
-      lookup_valid = 1'b1;
-      lookup_seq   = 8'(waiter_seq);
-      #1;
+      drive_lookup(waiter_seq);
       if (lookup_state !== EPOCH_FUTURE) fail("waiter with no job behind it is not waiting");
     end
     jobs.delete(jobs.size() - 1);
@@ -870,9 +871,7 @@ module tb_epoch;
       end
     end
     start_cycle();
-    lookup_valid = 1'b1;
-    lookup_seq   = 8'(waiter_seq);
-    #1;
+    drive_lookup(waiter_seq);
     if (lookup_state !== EPOCH_STALLED) fail("waiter held by jobs not looked up is not stalled");
     bind_waiting();
     repeat (behind_count) begin
@@ -896,16 +895,12 @@ module tb_epoch;
     post_waiter_and_job_behind(waiter_seq);
     for (int take_count = 1; take_count < SLOTS; take_count++) begin
       start_cycle();
-      commit       = 1'b1;
-      lookup_valid = 1'b1;
-      lookup_seq   = 8'(waiter_seq);
-      #1;
+      commit = 1'b1;
+      drive_lookup(waiter_seq);
       if (lookup_state === EPOCH_STALLED) fail("waiter stalled in the cycle of a take");
       do begin
         start_cycle();
-        lookup_valid = 1'b1;
-        lookup_seq   = 8'(waiter_seq);
-        #1;
+        drive_lookup(waiter_seq);
         if (lookup_state === EPOCH_STALLED) fail("waiter stalled by the take of its own epoch");
       end while (staging_busy);
     end
