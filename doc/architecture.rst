@@ -529,8 +529,8 @@ Both caches share the MSHR file (``chf_bcache_mshr``), the waiter records
 (``chf_bcache_waiters``) and one allocation per cycle. Fill beats are taken by
 ``chf_bcache_fill``.
 
-7.2 MSHR states
----------------
+7.2 MSHR states and wait records
+--------------------------------
 
 An MSHR is free, live, poisoned or filled. A primary miss makes a free MSHR
 live and claims a victim way, whose tag is cleared. The last fill beat
@@ -547,102 +547,163 @@ fill the records stay as the line's pins. A merge in the cycle of the last
 beat wakes the ray at once and can also take its record. A ray waits on at
 most one MSHR of each cache, so lanes of a pass group that miss on other
 lines of that cache stay pending and look up again when the ray is woken.
+A new wait that meets a record still held is not recorded. The ray is woken
+at once when that record names a filled MSHR, and otherwise parks on it, and
+a record met in this way by the first pass of a group is kept through the
+last pass of that group.
+
+Beside its records, each slot has a bit in the way mask (section 7.3), a bit
+in the full-file mask (section 7.4), its starved flag and its displaced bit
+(section 7.5). The following table gives the per-slot state of the waiters.
+
+================ ===== ========================================================
+State            Bits  Meaning
+================ ===== ========================================================
+Wait record      2 x 5 Valid and MSHR index, one per cache
+Way mask         1     A lane blocked on a set with no way to give
+Full-file mask   1     A lane found no MSHR to allocate
+Starved          1     A lane of the current step was blocked, found the file
+                       full, lost the allocation or was displaced twice
+Displaced        1     A lane of the current step was displaced by a fill beat
+================ ===== ========================================================
 
 7.3 Pinned lines
 ----------------
 
 A filled line is pinned while its MSHR's count is not zero. Its way is
-never chosen as a victim until every ray whose record names it has looked
-the line up again, or its slot has been freed, or the line has been
+never chosen as a victim until every ray whose record names it has issued
+its next pass group, or its slot has been freed, or the line has been
 invalidated. An indirection record ends at the first pass of the ray's next
 pass group, and a brick record at the last pass of that group, when these
 passes reach the cache's allocation stage. Those passes come after the
 compare of every pass of the group, and the way hit keeps its data for one
-more cycle, because a new fill cannot write it earlier. A brick record stays
-through a group in which a lane that hit replays for a third sub-bank entry
-or a fill beat, and the ray is then woken at once, so a pinned ray is never
-parked. A pass that still misses takes a new record in the same cycle. The victim of a
-primary miss is a way of its set that no live or filled MSHR holds. The
-indirection cache and the brick cache follow the same rules. A filled MSHR
-is not free, so each miss holds its MSHR for one more loop of its waiters
-after the fill.
+more cycle, because a new fill cannot write it earlier. The record ends
+whatever the outcome of the group's lanes, also when a lane that hit is
+replayed for a third sub-bank entry or a fill beat, so no record outlives
+one pass group of its ray. Such a lane looks up again and can miss. A pass
+that still misses takes a new record in the same cycle, and a FINISH pass
+ends both records. The records of the priority ray are the one exception
+(section 7.5). The indirection cache and the brick cache follow the same
+rules. A filled MSHR is not free, so each miss holds its MSHR for one more
+loop of its waiters after the fill.
 
-A primary miss that finds every way of its set held waits for a way. The ray
-joins the way mask and parks. One ray of the mask at a time owns a set. The
-first ray that joins an empty mask becomes owner, and no other ray allocates
-in the owner's set while its set is known. Every poison and every end of a
-pin gives a way back and wakes the owner, which takes the next way given
-back in its set. A turn ends at the last pass of a group that the owner
-issued after it became owner, if that group allocated in the owned set or
-waited on nothing (every lane hit, or the pass was a finish), or when the
-owner's slot is freed. A group that leaves the cache with a lane error
-finishes its ray, so the turn of an owner also ends in the cycle after such
-a pass of it reaches the output stage. A group that blocks or finds the
-MSHR file full in either cache keeps the turn, and so does a group that waits in the
-indirection cache, because its brick lanes behind a missing entry were not
-looked up. A brick miss on another line does not keep the turn, so an owner
-whose lane of the owned set hit or merged gives it up. An owner whose lane
-of the owned set is still pending behind such a miss loses its turn as
-well and joins the way mask again, which the bound below does not cover. The next owner is then picked
-round-robin over the ray slots of the mask and woken. A pick is used only
-if no pick was made in the cycle before, so every pick is made from the
-pointer that the last pick left.
-
-Progress follows from three bounds. A filled MSHR frees within the time a woken ray
-needs to be issued again and reach the allocation stage, because every ray
-with a record naming it was woken by the fill and parks again only after issuing
-another pass group. A woken merge waiter therefore finds its line at its next
-lookup, unless the line was invalidated, in which case it reads memory
-again. The owner of a set is woken whenever a way is given back, and every
-way is given back within a fill latency plus that pin time. A ray that stays
-in the way mask owns a set after at most as many turns of other rays as
-there are ray slots (260, 68 in the layout build and 10 in the formal
-build), because a pick made without it can pass it once and every later
-pick moves the pointer nearer to it. Its own turn then lasts until a group
-of it allocates in the set or neither blocks nor meets a full file nor
-waits in the indirection cache. The owner needs a way and an MSHR. A way
-given back in its set stays free for it, because no other ray allocates
-there, and while it waits on a full file it is reserved the next MSHR that
-frees (section 7.4). Note that this does not bound the owner's own turn.
-A group whose lane of the owned set replays behind a lane that allocated
-for a line of another set ends the turn with the way still free, so a way
-waiter can lose one turn per other candidate of its step, and the owner's
-indirection line is not pinned while it waits, so a reservation can be
-spent on it more than once (design review, O2 and O7).
+The victim of a primary miss is a way of its set that no live or filled MSHR
+holds. In the held set (section 7.5) only the priority ray takes a victim. A
+primary miss that finds none blocks. Its lane stays pending, the ray's bit is set in the way mask
+and the ray parks. A way is given back when a poison releases it or a filled
+MSHR frees. A way given back wakes every ray of the way mask, except in the
+held set, where it wakes only the priority ray. The end or the move of the
+hold also wakes the way mask. A block in the cycle of such a wake-up is
+woken at once. Issuing a pass group clears the ray's bit in the way mask.
 
 7.4 Full MSHR file
 ------------------
 
 A primary miss that finds no MSHR to allocate joins the full-file mask and
-parks. A freed MSHR is reserved for one ray of that mask, picked round-robin,
-and that ray is woken. The ray's next pass group carries the reservation and
-either allocates the reserved MSHR or releases it at the end of the group,
-and a released reservation is offered to the next waiter. Issuing a pass
-group, a finish included, clears the ray's full-file bit, so a ray of an
-aborted job leaves the mask with its finish pass and is never granted a
-reservation afterwards. Freeing a slot clears its bits in every mask and
-drops its reservation.
+parks. A freed MSHR is reserved for one ray, and that ray is woken. The
+priority ray's request is served first (section 7.5). Otherwise the ray is
+picked round-robin from the mask by a registered pick, which is used only
+while its ray is still in the mask and not in the cycle in which that ray
+issues a finish pass. The pick never names a ray that holds a reservation,
+nor the priority ray while its request is set. No ray without a reservation
+allocates while the mask holds a ray or the priority ray's request is set,
+so every freed MSHR reaches a waiter.
 
-The way owner is served ahead of the mask. An owner whose pass meets a full
-file is flagged in the waiters, and while the flag is set the full-file
-waiters are taken as not empty, the registered pick is the owner and the
-round-robin pointer does not move. The flag is kept through the owner's own
-issues, so an owner in flight is still reserved the next freed or released
-MSHR, and is woken by it or has its wake-up held over its return. The flag
-clears when that reservation is granted, when the owner issues a finish
-pass, when a pass of the owner leaves the output stage with a lane error or
-when the turn ends, so an owner whose result is held by write back-pressure
-takes no MSHR. A registered pick is not used in the cycle in which its ray
-issues a finish pass, or in which the owner leaves the output stage with a
-lane error, because that ray has no further pass. The flag and the pick are
-given up in that cycle, and the turn of an owner finished by an error ends
-one cycle later to keep the lane check off the hold path. An owner finished
-by an error also leaves the full-file and way masks. A reserved ray blocked
-by the owner's hold releases its reservation at the end of its group, and
-the owner takes it. Without this rule the owner's turn ended on
-the full file and the two rays could swap between the masks without bound.
+A ray's next pass group carries its reservation and either allocates the
+reserved MSHR or releases it at the end of the group, and a released
+reservation is offered like a freed MSHR. A reservation granted while a
+group of the ray is already in the cache can be used by that group, and is
+otherwise carried by the next. A ray holds at most one reservation, and a
+pass of a ray that holds one allocates it and never meets a full file.
+Issuing a pass group, a finish included, clears the ray's full-file bit, so
+a ray of an aborted job leaves the mask with its finish pass. A ray whose
+pass leaves the output stage with a lane error has no further pass. It
+leaves both masks one cycle later, and a reservation granted to it is
+released then. Freeing a slot clears its bits in every mask and drops its
+reservation.
 
-7.5 Banks
+7.5 Priority turn
+-----------------
+
+The paths of sections 7.3 and 7.4 serve nearly every miss, but they do not
+bound a ray's wait, because the ways and MSHRs that free can always go to
+other rays. At most one ray, the priority ray P, therefore holds the turn,
+and the cache serves P's lanes one at a time ahead of every other ray. Every
+other ray keeps the paths above. The rule is given below, and the bound
+that follows from it is given in section 5.4 of the interface
+specification.
+
+The starved flag of a slot is set when a lane of the ray's current step, in
+either cache, does one of the following:
+
+* blocks on a set with no way to give, the held set included,
+* finds no MSHR to allocate,
+* loses the cycle's single allocation to a lane of the other cache,
+* is displaced by a fill beat in a pass group of a step in which a lane
+  was displaced before (the displaced bit).
+
+The flag stays set through the ray's wake-ups, issues and replays. The flag
+and the displaced bit are cleared when the step completes, which is the
+write-back of the slot with action READY or DONE, and when the slot is
+freed. A finish by a result, an error line or an abort is a DONE
+write-back.
+
+When no ray holds the turn, it goes to the first slot with its starved flag
+set after the slot that held it last, in slot order and wrapping around.
+The pick is registered. It is made from the flags at the start of a cycle
+and lands in the next cycle if that slot's flag is still set and its slot is
+not freed in that cycle, and otherwise it is made again. The new holder is
+woken if it is parked. P keeps the turn until its write-back with action
+READY or DONE, or the free of its slot. No other event ends the turn. Because
+a flag is never cleared while its step is pending, the pointer passes every
+other slot at most once before it reaches a starved ray.
+
+The served lane is P's lowest pending candidate. Candidates are placed in
+candidate order, so it is lane 0 of the first pass of each pass group that
+P issues, and no two lanes of P are ever served at once. Only the served
+lane takes a record, merges, allocates, blocks or meets a full file. Another
+lane of P is served when it hits or takes a value without a read, and is
+otherwise left pending. The served lane wins the cycle's allocation against
+the other cache, and a fill beat never displaces its bank read (section 7.6).
+The served lane is decided when its outcome is SAMPLE, VALUE or ERROR.
+
+P's state is kept as follows.
+
+* Reservation. When the served lane meets a full file in either cache and
+  P holds no reservation, P's request is set. The next MSHR that frees or
+  is released is reserved for P ahead of the round-robin of section 7.4,
+  and P is woken. P's reservation, a reservation it held when its turn
+  began included, is kept across its pass groups until the served lane
+  allocates it, the served lane is decided or the turn ends, and is then
+  released like any other. P holds at most one reservation.
+* Hold. The set in which the served lane last blocked is held. From the
+  next cycle no other ray allocates a way there, while hits and merges go
+  on, and a way given back there is P's. Only a block of the served lane
+  moves the hold. It ends when the served lane allocates in the held set,
+  when the served lane is decided, or when the turn ends.
+* Kept records. The records that the served lane takes in both caches, and
+  the lines that they pin, are kept across P's pass groups, so P can be
+  parked while it pins a line. A record that P held when its turn began
+  ends by section 7.3. A kept record ends when the pass that decides the
+  served lane reaches the brick allocation stage, when its MSHR is
+  poisoned or freed by an invalidate (which wakes P), at a FINISH pass of
+  P, or at the free of P's slot. After the turn ends, P's records follow
+  section 7.3 again, so those of a ray finished by an error line last until
+  its slot is freed.
+
+The served lane therefore needs at most three events in each cache: an
+MSHR, which it gets at the next free, a way of its set, which it gets when
+the next way of the held set is given back, and its own fill. Nothing that
+P holds is taken from it in between, so a miss or replay of another lane,
+or another ray's allocation, never costs P its place. Only an invalidate of
+a line that P pins makes it start that cache again. While P waits for a
+brick MSHR it pins at most its indirection line, so the rule needs at least
+two MSHRs, which every build has. In the full build a set is exhausted only
+when eight of the 16 MSHRs hold ways in it, and the file is full only with
+16 misses outstanding, so the turn is expected to be rare there. Turns are
+counted through the probe of section 5.4 of the interface specification.
+
+7.6 Banks
 ---------
 
 ``chf_bcache_banks`` holds the brick lines in the eight parity banks. Each
@@ -660,15 +721,19 @@ needs an entry of a sub-bank reads it from copy 0, the first that needs a
 second entry reads copy 1, and later lanes on either entry share the read.
 A lane that would need a third entry of a sub-bank in any bank is not
 served, and it replays with the rest of the pass group's pending lanes.
+Lane 0 always reads.
 
 A fill beat writes one entry in both copies of four sub-banks, one in each
 bank of its half. It takes the first cycle in which no lane at the bank
 stage reads any of them, or the next cycle if it has already waited one, and
-then the lanes that read them replay. A lookup that compared against a
-victim's old tag reads the banks one cycle after the victim's MSHR is
-granted. Each MSHR has a settled flag that is set two cycles after its
-grant, and its beats are offered only once the flag is set, so such a read
-always returns the old line.
+then the lanes that read them replay. A beat that would displace the
+priority ray's served lane waits one cycle more instead. P has at most one
+pass group in flight and its served lane is in the first pass, so the beat
+then writes in a cycle without it, and no beat waits more than two cycles. A
+lookup that compared against a victim's old tag reads the banks one cycle
+after the victim's MSHR is granted. Each MSHR has a settled flag that is set
+two cycles after its grant, and its beats are offered only once the flag is
+set, so such a read always returns the old line.
 
 The following table gives the bank macros of each build, all of them
 ``fakeram7_128x64`` as chosen by ``chf_ram_sp``. The area is the macro

@@ -441,15 +441,16 @@ the findings.
        The two can swap between the masks again and again, so the bound on
        a way waiter's wait does not hold under MSHR pressure
      - Medium
-     - An owner whose pass group finds the MSHR file full keeps its turn
-       and is reserved the next freed or released MSHR ahead of the other
-       full-file waiters (G1), and a group that waits on an indirection
-       line keeps the turn (G2). A reserved ray blocked by the hold
-       releases its reservation to the owner. A way waiter owns a set
-       after at most as many turns of other rays as there are ray slots
-       (260, 68 in the layout build and 10 in the formal build)
-     - ``dv/unit/owner`` (case 9), ``make formal`` (waiters), ``make
-       model``
+     - The set owner and its turn rules are replaced by the priority
+       turn of the design document (section 7.5). A ray that finds the
+       file full or its set held is starved, and the turn reaches it
+       after at most one turn of every other slot. The holder's served
+       lane is reserved the next freed MSHR ahead of the round-robin and
+       keeps it, and the set in which it blocked is held until it
+       allocates there, so no other ray can take either from it. The
+       bound is given in section 5.4 of the interface specification
+     - To be covered by ``turn_full_file``, ``make model``
+       (``protocol-two-set``)
    * - C5
      - A turn that ends one cycle after the picked waiter issued picks
        nobody, and a way given back in the next cycle wakes the whole way
@@ -548,9 +549,11 @@ file, and the rule that the two smallest unselected box bounds both enter
 the blend (A4) were reviewed by a reviewer new to both, with the
 requirements and the specification only. G1 and G2 showed that it does not
 bound the wait on its own, and a first build of it left a parked ray without
-a wake-up in the cache testbench (seeds 1 and 3). The rule now in the design
-adds the owner's reservation ahead of the round-robin and is reviewed in
-section 9. The reviewer worked the cases below by hand and with
+a wake-up in the cache testbench (seeds 1 and 3). The rule that followed
+added the owner's reservation ahead of the round-robin and was reviewed in
+section 9. Both were then replaced by the priority turn of the design
+document (section 7.5), to which rows C4, G1 to G3 and O1 to O7 are
+written. The reviewer worked the cases below by hand and with
 two small scripts, an exact evaluation of sections 6.3 and 6.7 of the
 interface specification and a cycle model of the reservation pick with the
 full build's latencies (about 31 cycles from issue to the brick allocation
@@ -585,13 +588,13 @@ The following table gives the faults found.
        pick repeated this for 50 rounds, granting 100 MSHRs and none to the
        owner. The kept turn of C4 alone does not bound the wait
      - Medium
-     - The owner's claim on the full file is a flag of the waiters, kept
-       through the owner's own issues until it is granted a reservation.
-       While it is set the registered pick is the owner and the pointer
-       does not move. Ways given back still wake the owner, which costs
-       it an early pass but not its place
-     - ``dv/unit/owner`` (case 9), ``make formal`` (waiters), ``make
-       model``
+     - The starved flag stays set through the ray's wake-ups and issues
+       until its step completes, so the round-robin of the turn never
+       passes a ray in flight. The holder's reservation request is
+       served ahead of every other full-file waiter, whether or not the
+       holder is in the mask
+     - To be covered by ``turn_in_flight``, ``make model``
+       (``protocol-two-set``)
    * - G2
      - A turn ends when a group of the owner returns without finding its
        set held. An owner whose indirection line was evicted while it was
@@ -599,30 +602,23 @@ The following table gives the faults found.
        group returns and the turn ends without a way taken. Repeated
        evictions of the line can make the owner lose every turn
      - Medium
-     - A group of the owner that waits in the indirection cache keeps the
-       turn, as does one that blocks or finds the file full, because its
-       brick lanes behind the missing entry were not looked up. A group
-       that allocated in the owned set ends it. A brick miss on another
-       line still ends the turn, because the waiters cannot see a hit in
-       the owned set, and a turn kept through such misses outlasted the
-       watchdog of the other way waiters in the cache testbench (layout
-       build). An owner whose lane of the owned set is pending behind a
-       brick miss of the same group can therefore still lose its turn
-     - ``dv/unit/owner`` (case 10, an allocation for the indirection line
-       at the waiter ports), ``make formal`` (waiters) for a full file.
-       Known issue for a brick miss on another line
+     - The holder's records in both caches are kept until its served
+       lane is decided, so its indirection line stays pinned while its
+       brick lane waits, and the turn ends only at the holder's READY or
+       DONE write-back or its slot free, never at a group's return
+     - To be covered by ``turn_ind_evict``, ``make model``
+       (``protocol-two-set``)
    * - G3
      - No model or proof reaches an owner that meets a full MSHR file. In
        the formal build, a set with every way held fills both MSHRs, and
        the message model has one set, so the changed rule of C4 could not
        be checked
      - Low
-     - The waiters proof drives full-file outcomes freely, so it reaches
-       an owner that meets a full file. The message model still has one
-       set, and a run with two sets, one way, two MSHRs and four ray slots
-       was not built
-     - ``make formal`` (waiters), ``dv/unit/owner`` (case 9). Known issue
-       for the message model
+     - The message model has two sets of one way, two MSHRs and four ray
+       slots, with error fills and an abort, so a served lane can meet a
+       full file and a held set in one run (protocol models document,
+       section 2)
+     - ``make model`` (``protocol-two-set``)
    * - G4
      - With two box floors in the blend, R = 4.0, Q = 1/16, margins of 0.5
        and a first position between two abutting boxes with both bounds
@@ -745,64 +741,72 @@ The following table gives the faults found.
        reserved for the same ray. No rule says which of the two it carries
        or releases
      - Medium
-     - None in this release. ``chf_bcache_mshr`` asserts that a ray holds
-       at most one reservation, so the case fails a simulation that
-       reaches it, and no directed case reaches it
-     - Known issue
+     - The holder's reservation request is set only while it holds no
+       reservation, a ray that holds one allocates it in every pass and
+       never meets a full file, and the holder's reservation is kept
+       until its served lane allocates it or is decided. A ray therefore
+       holds at most one reservation
+     - To be covered by ``turn_one_reservation``, ``make model``
+       (``protocol-two-set``)
    * - O2
      - The owner's indirection line is not pinned while it waits flagged, so
        another ray can take its way, the owner's reservation is spent on
        the indirection miss, and the round can repeat without a bound
      - Medium
-     - None in this release. Keeping the owner's indirection line pinned
-       until its turn ends would remove it
-     - Known issue
+     - The holder's indirection record is kept until its served lane is
+       decided, so the reservation serves the brick miss behind a pinned
+       entry (design document, section 7.5)
+     - To be covered by ``turn_ind_evict``, ``make model``
+       (``protocol-two-set``)
    * - O3
      - The owner, flagged on a full file, is finished with MEM_ERROR by an
        error line of another candidate, without a finish pass, so its flag,
        reservation and turn last until its slot is freed at its result's
        write response
      - Medium
-     - A pass of the owner that leaves the output stage with a lane error
-       clears the owner's flag and mask bits and drops its pick, and the
-       turn ends one cycle later from a register, off the hold path (E1).
-       An MSHR already reserved for the owner between its bank and output
-       stages stays reserved until its slot is freed, and a full-file
-       waiter that is not the owner and is finished by an error stays in
-       the mask until its slot is freed (known issues)
-     - ``dv/unit/owner`` (case 11), ``make formal`` (waiters,
-       ``f_reserve_gone``)
+     - A finish by an error line is a DONE write-back, which ends the
+       turn and clears the starved flag. Any ray whose pass leaves the
+       output stage with a lane error leaves both masks one cycle later
+       and releases a reservation granted to it, the holder included
+     - To be covered by ``turn_error_line``
    * - O4
      - A pick registered with the owner's flag set names the owner in the
        cycle its FINISH issues, so an MSHR freed in that cycle is reserved
        for a ray with no further pass until its result is acknowledged
      - Low
-     - A registered pick is not used in the cycle in which its ray issues a
-       finish pass
-     - ``dv/unit/owner`` (case 12), ``make formal`` (waiters)
+     - A registered pick of the full-file round-robin is not used in the
+       cycle in which its ray issues a finish pass. The turn pick lands
+       only on a slot whose flag is still set and which is not freed in
+       that cycle
+     - To be covered by ``turn_finish_pick``
    * - O5
      - The two-group bound of the design document counts from events that
        can come before the owner's set is known, so the wait is set by later
        events than the ones named
      - Low
-     - The design document no longer gives the two-group bound and states
-       the limits of the owner's turn (section 7.3)
+     - The bound is stated once, with every term, in section 5.4 of the
+       interface specification, and counts from the first cycle in which
+       the ray is starved
      - Reading
    * - O6
      - The way-mask bound was given as RAYS turns, while the mask covers
        every ray slot, the reserved ones included
      - Low
-     - The bound is the number of ray slots, and the waiters' counters are
-       sized by it
-     - ``make formal`` (waiters)
+     - The turn's round-robin covers every ray slot, the reserved ones
+       included, and the bound counts S turns (260, 68 in the layout
+       build)
+     - Reading, to be covered by ``turn_all_starved``
    * - O7
      - A group of the owner whose lane of the owned set replays because
        another lane allocated for a line of another set ends the turn with
        the way still free, so a way waiter can lose one turn per other
        candidate of its step
      - Medium
-     - None in this release (row G2)
-     - Known issue
+     - Only the served lane allocates, merges or blocks while it is
+       pending, and the holder's other lanes are served only by hits, so
+       another lane's allocation never ends the turn or costs the served
+       lane its way
+     - To be covered by ``turn_two_lanes``
    * - O8
      - The README still listed the owner bench as failing and the kept turn
        as not built

@@ -542,6 +542,102 @@ The following rules hold under every timing.
   and its completion (RING_HEAD and JOB_DONE) follows the status write's
   response.
 
+5.4 Forward progress
+--------------------
+
+The brick cache serves one starved ray at a time ahead of the others, by the
+priority turn of the design document (*Chiffonade-RTU design*, section 7.5).
+A ray is starved from the first cycle in which a lane of its current step
+blocks on a set with no way to give, finds no MSHR to allocate, loses the
+cycle's allocation to the other cache, or is displaced by a fill beat for
+the second time in the step, until that step completes. The turn goes
+round-robin over the ray slots to the starved rays, so a starved ray takes
+it after at most one turn of every other slot, and it keeps the turn until
+its step completes. Any ray's step therefore completes within the bound W
+below, counted from the first cycle in which the ray is starved. A ray that
+is never starved parks only on its own fills and merges, each of which wakes
+it within F of the miss.
+
+A turn serves the holder's pending lanes one at a time, lowest candidate
+first. Each lane takes at most one round, which in each cache holds up to
+three reads in series. The first is a wait for an MSHR, which frees only
+after its own fill and its waiters' next pass. The second is a wait for a
+way of a set whose ways were taken meanwhile by MSHRs allocated from later
+frees. The third is the lane's own fill. Each read is followed by a pass of
+the holder, which waits for its group in flight to return, for its place in
+the ready round-robin and for the pipeline from the pick to the brick
+allocation stage. An invalidate of a line that the holder pins, which only
+a commit can cause, costs one more round. The turn ends with the holder's
+write-back. A fill beat never displaces the holder's served lane, so beats
+add no passes to a turn, and a beat that the served lane holds off waits at
+most one cycle more.
+
+The following table gives the terms, with their figures for the full build,
+the stripped build and the layout build at a memory latency of 200 cycles,
+the step-rate target. Figures are in cycles and come from the stage
+latencies and the step loop latency of the design document (sections 3.7,
+3.9 and 7.1), its ready round-robin (section 4) and the MSHR, read and slot
+counts of CONFIG.
+
+==== ================================== =============================== ========== ========== =========
+Term Meaning                            Value                           Full       Stripped   Layout
+==== ================================== =============================== ========== ========== =========
+S    Ray slots                          CONFIG                          260        260        68
+G    Groups of 16 slots in the pick     ceil(S / 16)                    17         17         5
+N    Picks ahead of a ready slot        15 + 16 (G - 1)                 271        271        79
+R    Wait in the ready round-robin      2 N + 32                        574        574        190
+L    Step loop with two passes          Step loop latency + 1           106        99         106
+A    Pick to brick allocation stage     3 + 14 + 1 + 10 + 6             34         34         34
+Pa   Pass of a woken ray                L + R + A                       714        707        330
+F    Fill, grant to last beat written   4 + 216 + 200 + 3 x 16 x 16     1,444      1,444      1,444
+                                        + 16 x 16
+E    Error waiter to its slot free      2 L + R + (S - 1) + 202         1,247      1,233      671
+U    Fill to the free of its MSHR       max(Pa, E)                      1,247      1,233      671
+Ra   Wait for an MSHR                   F + U + 2 + Pa                  3,407      3,386      2,447
+Rb   Wait for a way of the held set     F + U + Pa                      3,405      3,384      2,445
+Rc   Own fill                           F + Pa                          2,158      2,151      1,774
+C    Round of one lane                  Pa + 2 (Ra + Rb + Rc)           18,654     18,549     13,662
+T    Turn                               8 C + L                         149,338    148,491    109,402
+H    Hand-over                          Registered pick                 2          2          2
+W    Wait of a starved ray, no commit   S (T + H)                       38,828,400 38,608,180 7,439,472
+W1   Added by each commit               C + 16                          18,670     18,565     13,678
+==== ================================== =============================== ========== ========== =========
+
+The terms are made up as follows. N holds 15 other members of the ray's own
+group and one pick of each other group between two picks of its group. Every
+pick can be followed by a record of two passes, and the pass FIFO can hold
+32 passes ahead, which gives R. A counts the pick to the issue (3),
+``chf_box`` (14), the pass FIFO (1), ``chf_xform`` (10) and ``chf_bcache`` up
+to its brick allocation stage (6). F allows 4 cycles from the grant to the
+read request, one read of 16 beats to complete when all 32 read entries are
+busy (216), the memory latency, and then every beat ahead on the read
+channel: 16 fills of 16 beats at up to three cycles each at the banks, and
+16 other bursts of 16 beats. E is the time for which a waiter finished by an
+error line pins the line. Its group in flight returns, it issues again,
+finds the error line and writes back, and its result then waits behind up
+to S - 1 others in the done queue and for a write response of 200 cycles.
+The slot free follows two cycles later. A commit can invalidate a line that
+the holder pins, which costs one round, and places 16 copy tokens ahead in
+the ready round-robin, which gives W1.
+
+The following table gives the probe by which a test counts and times turns.
+It is a field of the statistics record of ``chf_bcache`` (``bcache_stat_t``),
+present in every build.
+
+============== ===== ==========================================================
+Field          Width Meaning
+============== ===== ==========================================================
+``turn_start`` 1     A turn lands in this cycle
+``turn_end``   1     The turn ends in this cycle (READY or DONE write-back, or
+                     slot free of the holder)
+``turn_slot``  9     The holder's slot, valid while a turn is held
+============== ===== ==========================================================
+
+A testbench can check that every turn lasts at most T cycles, that no slot
+takes the turn twice while another slot stays starved, and that the wait of
+a starved ray is at most W cycles. The watchdogs of the testbench are set
+from T and W.
+
 6 Distance numerics
 ===================
 
@@ -798,18 +894,21 @@ Fill beat and lanes on a sub-bank that it       The beat yields for at most one 
 writes                                          writes, and those lanes replay. Every lane
                                                 that hit on the sub-bank holds the beat off,
                                                 a lane that replays for a third entry
-                                                included
+                                                included. The served lane of the priority
+                                                ray (section 5.4) holds it off one cycle
+                                                more and is never displaced
 Two lanes missing on two bricks in one cycle    One MSHR is allocated, the other lane replays
 Lookup in the cycle a fill ends                 The lookup sees the line valid (a hit), or, if
                                                 it merged, the ray is woken in the same cycle
                                                 and can be a waiter of that fill (next rows)
 Primary miss in a set holding a line filled     The line is not evicted before every waiter
-for rays that have not looked it up             of its fill has issued a pass group in which
-                                                no lane that hit replays, or been freed, or
-                                                the line is invalidated. A woken waiter's
-                                                next pass finds the line, and a lane of it
-                                                that replays for a bank conflict or a fill
-                                                beat finds the line again
+for rays that have not looked it up             of its fill has issued its next pass group,
+                                                or been freed, or the line is invalidated. A
+                                                woken waiter's next pass finds the line. A
+                                                lane of it that replays for a bank conflict
+                                                or a fill beat looks up again and can miss.
+                                                The priority ray's lines stay until its
+                                                served lane is decided (section 5.4)
 Lanes of one pass group missing on several      The ray is a waiter of one MSHR of each cache,
 lines of one cache                              taken from the first pass of the group that
                                                 merges into or allocates one (which one of
@@ -825,29 +924,25 @@ Wake-up for a slot that was freed               Ignored; the next ray in the slo
 Invalidate against a fill in flight             The fill is discarded and its waiters replay;
                                                 they read memory again
 Fill of a line whose rays all left              The line is installed normally
-Primary miss with every way of its set held by  The ray parks. One such ray at a time owns
-live MSHRs or filled lines not yet looked up    its set, and while it does, a miss of any
-                                                other ray there parks in the same way. The
-                                                owner is woken whenever an MSHR gives a way
-                                                back (a pin ends or a fill is invalidated),
-                                                so once it has found its set held it takes
-                                                the next way given back there. The first ray
-                                                to park while none waits becomes owner. Each
-                                                later owner is picked round-robin over the
-                                                ray slots among the parked rays and woken, so
-                                                no other slot owns twice before a parked ray
-                                                owns once. A turn ends when a pass group that
-                                                the owner issues after it became owner
-                                                allocates in the owned set, or neither finds
-                                                a set held nor the MSHR file full nor waits
-                                                on an indirection line, or when its slot is
-                                                freed. A miss in the cycle in which a turn
-                                                ends is not held
+Primary miss with every way of its set held by  The ray parks until a way is given back (a
+live MSHRs or filled lines not yet looked up    poison, or a filled MSHR freed), which wakes
+                                                every such ray. A way given back in the set
+                                                held for the priority ray goes to that ray,
+                                                and no other ray allocates there meanwhile.
+                                                The ray is starved, and the bound of section
+                                                5.4 holds
 Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
                                                 reserved for one waiting ray, round-robin.
-                                                A way owner that waits there is reserved the
-                                                next freed or released MSHR ahead of the
-                                                others, even while its group is in flight
+                                                The priority ray's served lane is reserved
+                                                the next freed or released MSHR ahead of the
+                                                others, and keeps it until it allocates
+Turn pick in the cycle its slot is freed, or    The pick is dropped and made again from the
+its step completes                              flags of the next cycle
+Several rays starved at once                    The turn goes to them in slot order, starting
+                                                after the slot that held it last
+Way given back in the held set in the cycle     The way is the priority ray's. No other ray
+the hold is set or moved                        allocates in the held set from the cycle after
+                                                the block that set it
 Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR
 frees
 Reservation not used by its ray's next pass     It passes to another waiting ray, which is
