@@ -670,7 +670,9 @@ The served lane is decided when its outcome is SAMPLE, VALUE or ERROR.
 P's state is kept as follows.
 
 * Reservation. When the served lane meets a full file in either cache and
-  P holds no reservation, P's request is set. The next MSHR that frees or
+  P holds no reservation, P's request is set, and P does not join the
+  full-file mask. A ray that takes the turn while it is in the mask leaves
+  it, and its request is set instead. The next MSHR that frees or
   is released is reserved for P ahead of the round-robin of section 7.4,
   and P is woken. P's reservation, a reservation it held when its turn
   began included, is kept across its pass groups until the served lane
@@ -678,9 +680,10 @@ P's state is kept as follows.
   released like any other. P holds at most one reservation.
 * Hold. The set in which the served lane last blocked is held. From the
   next cycle no other ray allocates a way there, while hits and merges go
-  on, and a way given back there is P's. Only a block of the served lane
-  moves the hold. It ends when the served lane allocates in the held set,
-  when the served lane is decided, or when the turn ends.
+  on, and a way given back there is P's and wakes P. P does not join the
+  way mask, so no other way given back wakes it. Only a block of the served
+  lane moves the hold. It ends when the served lane allocates in the held
+  set, when the served lane is decided, or when the turn ends.
 * Kept records. The records that the served lane takes in both caches, and
   the lines that they pin, are kept across P's pass groups, so P can be
   parked while it pins a line. A record that P held when its turn began
