@@ -5,84 +5,54 @@ Brick cache protocol models
 1 Design
 ========
 
-The brick cache's miss, merge, fill, invalidate and wake-up protocol, and the
-ray slot states that depend on it, are checked in Murphi before chf_bcache is
-written. Two models are used. The message model (model/chf_cache_protocol.m)
-treats every lookup, fill response, invalidate and wake-up as one atomic
-message, and a message that arrives in a state that does not expect it is an
-error. The pipeline model (model/chf_cache_pipeline.m) steps the lookup
-pipeline one clock at a time, with only the stalls and bypasses that the
-Chiffonade-RTU architecture states in sections 4.1, 4.2 and 5. Both are
+The brick cache's miss, merge, fill, invalidate and wake-up protocol, the
+priority turn and the ray slot states that depend on them are checked in
+Murphi. Two models are used. The message model (model/chf_cache_protocol.m)
+treats every lookup, fill response, invalidate, pick and wake-up as one
+atomic message, and a message that arrives in a state that does not expect
+it is an error. The pipeline model (model/chf_cache_pipeline.m) steps the
+lookup pipeline one clock at a time, with only the stalls and bypasses that
+the Chiffonade-RTU design states in sections 4 and 7. Both are
 explicit-state models for rumur, and each runs at the smallest size at which
 requests from different rays collide on one slot, one MSHR and one way.
 
 1.1 Message model
 -----------------
 
-Two ray slots step through free, ready, in flight, parked and done. A ready
-ray issues a pass group of one pass, or of up to two passes in the two-pass
-run, and each pass carries one lookup, which hits, hits an error line,
-merges into a live MSHR, allocates an MSHR, waits for a way or joins
-the full-file mask. A fill pins its line for the rays it wakes, and one ray
-at a time owns the set for the next way given back. The pass group then
-returns, and its next state is taken from the lookup result and the ray's
-wake-up flag. Fills return good or with an error, in any order across
-MSHRs. An invalidate of any slot can arrive at any time, so it meets lines,
-live MSHRs and fills still in flight, and a new miss on the same slot can
-allocate a fresh MSHR beside the poisoned one. One abort per run marks the
-admitted rays aborted and wakes the parked ones. A done ray writes its result,
-its slot is freed and later reused by a new ray.
+Four ray slots share two MSHRs and two sets of one way each. Brick slots 0
+and 2 fall in set 0 and slot 1 in set 1, so a miss can find its only way
+held by another slot's MSHR, and a second set is there for the hold to move
+to and for rays that the hold does not block. A step has one candidate, so
+the holder's served lane is its only lane. A ready ray issues its step or a
+replay and looks up its slot in one step. The lookup hits, hits an error
+line, merges into a live MSHR, allocates an MSHR, blocks on its set or finds
+the file full. A ray whose lookup waits is then in flight until its return,
+which parks it unless a wake-up arrived meanwhile. A ray that hits and is
+neither starved nor the holder returns in the same step, because nothing in
+the cache refers to it in flight. Fills return good or with an error, in any
+order across MSHRs. An invalidate of any slot can arrive at any time, so it
+meets lines, live MSHRs and fills still in flight, and a new miss on the
+same slot can allocate a fresh MSHR beside the poisoned one. One abort per
+run marks the admitted rays aborted and wakes the parked ones, and each of
+them then issues a finish pass. A ray that finishes by an error line or a
+finish pass frees its slot, and a new ray takes it.
 
-Each ray holds at most one wait record, the waiter bit of one MSHR. A pass
-that merges or allocates takes it when the ray holds none. A record of an
-earlier group ends at the last pass of the next group, before that pass
-looks up, and a pass that still misses takes a new one. A new wait that
-meets a record still held is not recorded. When that record names a filled
-MSHR the ray is woken at once, and when it names a live MSHR the ray parks
-on it. A record of an earlier group met in this way by the first pass is
-kept through the last pass (C3). A lane that hits and replays for a bank
-entry or a fill beat keeps the ray's record of an earlier group through the
-group and wakes the ray at once. The model places such replays only for rays
-that hold a record of an earlier group.
+The starved flag, the turn, the holder's request, the hold and the kept
+records follow the design document, section 7.5. A way given back in the
+held set wakes only the holder, and one given back elsewhere wakes the way
+mask. The holder's reservation stays with it across its groups. A filled
+MSHR frees in the step in which its last pin ends. The full-file pick and
+the turn pick are steps of their own, which land at any later step. The
+full-file pick may name any waiter, which allows more orders than the
+round-robin pointer, so a ray can be starved by it and must then be served
+by the turn. The turn pick may name any starved ray that no other starved
+ray has seen take a turn since its own flag was set, which every order of
+the design's slot pointer meets.
 
-Both picks of the design are registered, so each is a step of its own that
-lands some time after the event that opened it. An MSHR that frees, or whose
-reservation is released, stays free and unreserved until the full-file pick
-reserves it, and no ray without a reservation allocates meanwhile. A turn
-that ends leaves the owner vacant until the way-owner pick lands, and a way
-given back while the owner is vacant wakes nobody. A pick names a ray that
-is still in the way mask, so a pick of a ray that has left the mask is not
-landed and the owner stays vacant until a later pick (C5). An owner whose
-pass group finds the MSHR file full keeps its turn and waits in the
-full-file mask, flagged for the next open MSHR.
-
-Three races of one cycle are single rules, because they are decided by the
-state of the cycle and not by an order of two steps. The hold is let go in
-the cycle in which the owner's turn can end (C2), so another ray's miss in
-the cycle of the owner's turn-ending return or slot free sees no owner. That
-is the order of the turn end before the miss, so the rule is enabled only
-with ``HOLD_RELEASED_AT_TURN_END`` false. The miss then sees the hold of the
-start of the cycle and, because no turn runs at the end of the cycle, claims
-the set with a way free. A pick that lands in the cycle in which the picked
-ray issues arms the turn for that group (C6), and a block of that group names
-the set. With ``PICK_ARMS_AT_ISSUE`` false the group is left unarmed. A pass
-of a ray that already holds a reservation does not set the full-file flag
-(design review, O1). A flagged owner's pass that finds the file full in the
-cycle of its grant therefore leaves the flag clear, which is the order of
-the pass before the grant, and the rule is enabled only with
-``RESERVED_PASS_SETS_FLAG`` true, where that pass sets the flag again.
-
-A ray that holds a reservation allocates its reserved MSHR in every pass, a
-pass of a group issued before the grant included, so it never finds the file
-full, never joins the full-file mask or sets the owner's flag again and
-holds at most one reservation. With ``UNSERVED_LANE_KEEPS_TURN`` true, an
-owner's group with a lane of the owned set left unserved keeps the turn
-(design review, O7). With one set and one lane per pass the only such lane
-is a hit that replays. The one-way run with the option explored the same
-498,432 states as without it and missed the cover "owner keeps its turn on a
-replayed hit", because an owner with one pass per group never holds a record
-of an earlier group. O7 is therefore not checked, and a run with the option
-fails on that cover.
+Three parts of the rule are taken out, one at a time, in runs that must
+fail: the flag kept through issues (``FLAG_KEPT_IN_FLIGHT``), the hold kept
+across the holder's groups (``HOLD_KEPT``) and the holder's request ahead of
+the round-robin (``PRIORITY_RESERVATION``).
 
 1.2 Pipeline model
 ------------------
@@ -111,187 +81,114 @@ holds a ray.
 2 Size and omissions
 ====================
 
-The sizes below are the smallest at which the collisions occur. Three slots
-over two ways force evictions while two MSHRs are live, and two lanes per pass
-are needed for a second primary miss in one cycle and for a full file with two
-rays. With one way, two slots are enough to exhaust the set.
+The following table gives the runs of ``make model``. The four-ray run is
+the size at which two sets, two MSHRs and four rays meet, and it does not
+finish inside the limit of section 4, so it is searched to a fixed depth.
+The two-ray run is searched to the end. The runs with a part of the rule
+taken out use two rays, which is enough for each fault, and stop at their
+counterexample.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 12 10 10 10 10 22
+   :widths: 30 10 10 10 12 28
 
-   * - Model
-     - Ray slots
-     - Slots
+   * - Run
+     - Rays
      - MSHRs
-     - Ways
-     - Lanes
+     - Slots
+     - Sets x ways
      - Other
-   * - chf_cache_protocol
+   * - chf_cache_protocol, four rays
+     - 4
      - 2
      - 3
+     - 2 x 1
+     - error fills, one abort, depth 13, no drain check, no covers
+   * - chf_cache_protocol, two rays
      - 2
      - 2
-     - 1
-     - one abort
-   * - chf_cache_protocol, one way
-     - 2
-     - 2
-     - 2
-     - 1
-     - 1
-     - one abort
-   * - chf_cache_protocol, earlier turn rule
-     - 2
-     - 2
-     - 2
-     - 1
-     - 1
-     - one abort, exact pointers
-   * - chf_cache_protocol, held hold
-     - 2
-     - 2
-     - 2
-     - 1
-     - 1
-     - one abort, hold of the cycle start
+     - 3
+     - 2 x 1
+     - error fills, one abort, no drain check
    * - chf_cache_protocol, old flag
      - 2
      - 2
+     - 3
+     - 2 x 1
+     - flag cleared at every issue
+   * - chf_cache_protocol, loose hold
      - 2
-     - 1
-     - 1
-     - one abort, flag set beside a grant
-   * - chf_cache_protocol, two passes
-     - 2
-     - 2
-     - 2
-     - 2
-     - 2
-     - no error fill, abort or drain check
-   * - chf_cache_protocol, released record
-     - 2
-     - 2
-     - 2
-     - 2
-     - 2
-     - as two passes, met record released
-   * - chf_cache_pipeline
      - 2
      - 3
+     - 2 x 1
+     - hold let go at the holder's issue
+   * - chf_cache_protocol, no priority
      - 2
      - 2
+     - 3
+     - 2 x 1
+     - holder waits in the round-robin
+   * - chf_cache_pipeline
      - 2
+     - 2
+     - 3
+     - 1 x 2
      - 2 beats and rows, FIFO 2, wait 1
-
-The one-way run of the message model is generated from the same file. It is
-the only size at which a primary miss finds every way of its set held by a
-live MSHR, which the full design reaches with 16 MSHRs over 8 ways. The run
-with the earlier turn rule is generated from the one-way run. It sets
-``OWNER_KEEPS_TURN`` to false, so that an owner's turn ends when its pass
-group finds the file full, and ``EXACT_ROUND_ROBIN`` to true. It must fail
-the bounded wait of a way waiter (section 6.6) and nothing else. The run
-with the held hold is also generated from the one-way run, with
-``HOLD_RELEASED_AT_TURN_END`` false, and must fail the invariant "parked ray
-has a waker" (section 6.9). The run with the old flag is generated from the
-one-way run with ``RESERVED_PASS_SETS_FLAG`` and ``FLAGGED_OWNER_WOKEN``
-true and must fail the assertion "way owner reserved twice" (section
-6.12). The one-way run was also run once with ``PICK_ARMS_AT_ISSUE`` false
-and found no error (504,704 states, 115 s), because the slot free still
-ends the turn. That run is not part of ``make model``.
-
-The two-pass run sets ``LANE_COUNT`` to 2, so that a record can be met
-before the last pass of a group. It has two slots and leaves out error fills
-(``ERROR_FILLS``), the abort (``ABORT_ONCE``) and the drain check
-(``DRAIN_CHECK``), so traffic never stops and only the invariants,
-assertions and covers are checked. With the abort, error fills and drain
-check it passed 2.0 million states in 290 s without finishing, and 2.4
-million with one way. With the drain check alone it finished the search at
-1.37 million states and was cut off in the liveness check. The run with the released record is generated from it with
-``KEEP_MET_RECORD`` false and must fail the invariant "parked ray has a
-waker" (section 6.10).
 
 The message model leaves out the following:
 
-- Pipeline timing. Every lookup, fill and invalidate is atomic.
-- Fill beats and the fill FIFO. A fill is one response.
-- Lanes. A pass group carries one lookup per pass, and two passes only in
-  the two-pass run.
+- Pipeline timing. Every lookup, fill and invalidate is atomic, and a step's
+  issue and lookup are one step.
+- Fill beats, the fill FIFO and the bank stage, and with them the fill beats
+  that can displace a lane, the displaced bit and the served lane's hold-off
+  of a forced beat.
+- Lanes. A step has one candidate and a group one pass, so the holder's
+  other lanes, the served lane's choice and the holder's two records in one
+  step are not checked.
+- The indirection cache. The records, the hold and the reservation are
+  checked in one cache, so the kept indirection record of the design
+  document (section 7.5) and the single allocation shared by the two
+  caches, and the starved flag that the loser of it sets, are not stepped.
 - Epochs. Any slot can be invalidated at any time, which is stronger than
   recycling a slot only after its last epoch retires.
-- Indirection lines and MSHRs and the range invalidate, which use the same
-  MSHR mechanism.
-- More than one set and more than one job.
-- The round-robin pointers of the full-file pick and of the way owner pick.
-  With two ray slots a pick passes over the ray picked last while the other
-  ray waits, which is the pointer's order. The last pick is forgotten once
-  no other ray waited beside it, and every pick is then allowed, which
-  saves states and allows every order the pointer allows. The run with the
-  earlier turn rule keeps the last pick at all times, so its counterexample
-  holds for the design.
-- The cycle of each registered pick. A pick lands at any later step, so the
-  model allows longer delays than the one or two cycles of the design, which
-  the pipeline model checks for the full-file pick. The retry of a stale
-  pick in the next cycle (C5) is therefore a retry at any later step.
-- The indirection cache and its records. With one cache a record is met
-  only by a wait of the first pass, and a ray holds a live record at an
-  issue only after a reservation or a way given back woke it. The two-pass
-  run has two ways and cannot exhaust its set, so there the record is met
-  only after a full-file reservation, and the way owner is checked with one
-  pass per group. Other replays of rule 10 are not stepped.
-- Races of two events in one cycle other than the three of section 1.1.
-  Every other step is atomic, so the model checks both orders of each pair
-  of events. The hold release of C2 is checked against a miss of another
-  ray, but the owner's own block on another set and the move of the hold to
-  that set are not, because the model has one set.
-- The wake-up of a flagged owner by a way given back while it waits on a
-  full file, except in the run with the old flag (``FLAGGED_OWNER_WOKEN``).
-  The design still wakes it, and its early pass finds the file full again
-  and leaves the flag set. With the wake-up the one-way run fails the
-  bounded wait (section 6.13).
-- The wake-up of the whole way mask by a way given back while no ray owns
-  and no pick is pending. In the model a pick is pending whenever a ray
-  waits for a way and nobody owns, so a way given back then wakes nobody,
-  which is the harder case for the liveness checks.
-- The turn end of a pass group with lanes on other sets or in the
-  indirection cache (design review, G2, O2 and O7). The model has one set
-  and one cache, so every lane of the owner is on the owned set, and the way
-  owner runs only in the one-pass runs. An owner's group therefore never
-  waits on an indirection line or replays behind an allocation for a line of
-  another set while its lane of the owned set is pending, which is the case
-  of O7. Every allocation is in the owned set, so a reservation never serves
-  the owner's indirection line (O2), and the pin of that line is not
-  modelled.
+- More than one job, and records that outlast an error finish, because with
+  one lane a group cannot both take a record and meet an error line.
+- The order of the two round-robin pointers, which the model replaces by
+  freer picks (section 1.1).
+- The release of an unused reservation at the group's return. It is
+  released at the lookup, which only allows more orders.
+- The drain check in the four-ray and two-ray runs, and the covers in the
+  four-ray run. With the drain check the two-ray run passed 2.4 million
+  states in 300 s without finishing (1.6 million without error fills), and
+  the four-ray run cannot reach every cover at its depth. Liveness is
+  therefore not checked in ``make model``.
+- Three rays. A three-ray run without error fills, abort and drain check
+  passed 820,000 states in 150 s without finishing.
 
 The pipeline model leaves out the following:
 
+- The priority turn. The served lane's hold-off of a forced fill beat, the
+  holder's request ahead of the registered pick and the starved flag, which
+  the rule reads at the bank and allocation stages in cycles after they are
+  written, are not stepped cycle by cycle.
 - Invalidates, copy tokens, poisoned MSHRs, error fills and abort, which the
   message model covers. A new-epoch ray issues only after the last copy
   token has passed chf_bcache, so no lookup of a recycled slot can sit in the
   compare stage right behind its token.
 - The stages between issue and compare and between bank read and return. The
-  loop is four cycles instead of about sixty.
+  loop is four cycles instead of about a hundred.
 - More than one set, and with it the reads of other sets at the bank stage
   that made fill beats meet bank traffic when no modelled pass was there
-  (``REMOTE_READS``, section 4). Beats still yield to the lanes of the
-  model.
+  (``REMOTE_READS``). Beats still yield to the lanes of the model.
 - Set exhaustion, which two ways and two MSHRs cannot reach.
 - The round-robin pointer of the full-file pick. The pick register can name
   any ray of the mask.
-- Pinned lines, the way mask and the way owner (rules 4, 23, 25, 26 and 27). The
-  pipeline model still frees an MSHR at its last beat. Its two ways and two
-  MSHRs cannot exhaust a set, so only the message model checks the pins and
-  the owner, and the release of a pin at the allocation stage is argued in
-  the architecture, section 7.3, instead of being stepped cycle by cycle.
-- The third entry of a sub-bank (rule 10). With two lanes a pass needs at
-  most two entries of a sub-bank, and a lane that replays for a third entry
-  returns like a lane displaced by a fill beat.
-- Lane rows other than 0, the rotation by the set and the lanes of the
-  earlier model that read resident bricks of other sets. With those lanes
-  kept the run took 327 s (354,547 states), past the limit of section 4, and
-  with a free row for lane 0 as well it passed 820,000 states in 300 s
-  without finishing. A lane of set 0 on the other way still meets the beats
-  of either row.
+- Pinned lines and the way mask. The pipeline model still frees an MSHR at
+  its last beat, so only the message model checks the pins.
+- The third entry of a sub-bank. With two lanes a pass needs at most two
+  entries of a sub-bank, and a lane that replays for a third entry returns
+  like a lane displaced by a fill beat.
+- Lane rows other than 0 and the rotation by the set.
 
 3 Properties
 ============
@@ -310,91 +207,74 @@ at least once.
      - Kind
      - Models
    * - Ownership
-     - At most one valid way per slot. At most one live MSHR per slot, each
-       on its own way. Never a valid line and a live MSHR for one slot. The
-       way of a live MSHR holds no valid tag. A filled MSHR with pins keeps
-       its line valid in its own way, which no other MSHR holds.
-     - Invariant
+     - At most one live MSHR per slot and per way. Never a valid line and a
+       live MSHR for one slot. A filled MSHR with pins keeps its line valid
+       in its own way, which no other MSHR holds. No ray allocates in a set
+       held for another ray.
+     - Invariant, assertion
      - Both
    * - Data
      - No hit on a line filled by a read issued before the slot's invalidate,
-       and no such line ever installed. A bank read returns the complete
-       brick that the compare hit. A valid tag covers a complete brick.
+       and no such line ever installed. In the pipeline model a bank read
+       returns the complete brick that the compare hit.
      - Invariant, assertion
      - Both
    * - Order
      - A fill response or beat arrives only for an MSHR that is allocated,
-       and each allocated MSHR owns exactly one outstanding fill. A merge or
-       bypass writes only a live MSHR of its own slot. Beats queued, written
-       and due add up to one fill. One pass group per stage.
+       and each allocated MSHR owns exactly one outstanding fill. In the
+       pipeline model a merge or bypass writes only a live MSHR of its own
+       slot, and one pass group is at each stage.
      - Invariant, assertion
      - Both
    * - Wake-up
      - A parked ray holds a wait record naming a live MSHR, or is in the way
-       mask or in the full-file mask. In the message model the event must
-       also be one that will come, so a parked way waiter is not the owner,
-       or no ray owns and a pick is pending, or it is the owner and every way
-       of its set is held. A ray is reserved at most one MSHR. A ray holds
-       at most one wait record, and a record
-       is marked as of an earlier group or kept only while its ray is in
-       flight. No MSHR is allocated without a
-       reservation while a ray is in the full-file mask. In the pipeline
-       model an MSHR is free and unreserved beside a full-file waiter at the
-       start of at most two cycles in a row. A reservation belongs to a ray
-       slot that is in use and will use or release it. Waiter, pin, way and
-       full-file bits only name rays in use. A pinned ray is never parked. A
+       mask or the full-file mask, or is the holder with its request set or
+       with its held set's way held. A ray holds at most one wait record and
+       at most one reservation. A reservation belongs to a ray slot in use.
+       Waiter, way, full-file and starved bits only name rays in use. A
        wake-up never names a free ray slot.
      - Invariant, assertion
      - Both
-   * - Bounded wait
-     - From the lookup that finds no way for a ray until the lookup that
-       allocates, hits, merges or ends the ray, at most one turn of each
-       other ray slot begins. With two ray slots one turn of the other ray
-       is allowed. A lookup that finds the file full does not end the wait.
-     - Assertion
+   * - Turn
+     - The holder is in use and starved, and outside the way mask. Its
+       request is set only while it holds no reservation. No MSHR is reserved
+       for another ray while the holder waits for one. A starved ray is
+       passed over by at most one turn of each other ray. The holder issues
+       at most five pass groups in its turn, counted from the grant or from
+       the last invalidate of a line that it waits on or pins.
+     - Invariant, assertion
      - Message model
    * - Deadlock
      - The whole unit can drain to no ray and no MSHR in use from every
-       state. Once drained there is no parked ray, no ray in flight, no
-       MSHR in use or reserved, no open MSHR beside a full-file waiter and
-       no way waiter without an owner, so each of these can be resolved
-       from every state. No state is stuck.
+       state. No state is stuck.
      - Liveness, deadlock
-     - Both
+     - Pipeline model
    * - Reachability
-     - Each race named in sections 4.1 to 5 of the architecture happens at
-       least once (for example a merge in the freeing cycle, a return meeting
-       a wake-up, a fresh MSHR beside a poisoned one).
+     - Each race and each state of the turn named in the design happens at
+       least once (for example the holder parked on its held set, the holder
+       reserved ahead of a full-file waiter, a ray blocked by the hold).
      - Cover
-     - Both
-
-The liveness checks would be met trivially if new traffic or an abort could
-always rescue a stuck ray. New traffic can therefore stop at any time, after
-which only replays, final passes, fills and frees run, and it resumes only
-once the unit has drained. Abort is armed once per run.
+     - Both, two-ray run of the message model
 
 4 Running and results
 =====================
 
 ``make model`` at the top level calls ``make -C model``, which generates each
 verifier with rumur into build/model/, compiles it with ``gcc -O2 -mcx16`` and
-runs it with two threads (``THREADS``). The targets ``protocol`` (the six
+runs it with two threads (``THREADS``). The targets ``protocol`` (the five
 message model runs) and ``pipeline`` run one model, and each run has a
-target of its own (for example ``protocol-two-pass``). A run fails on any
+target of its own (for example ``protocol-two-ray``). A run fails on any
 error, deadlock, unmet liveness property or unhit cover, on a missing rumur,
-and when it passes the 300 s limit. The runs with an earlier rule instead
-fail unless the verifier stops on the property named in section 2.
+and when it passes the 300 s limit. The runs with a part of the rule taken
+out instead fail unless the verifier stops on the property that their
+section 6 entry names. The four-ray run is generated with ``--bound 12``
+(``FOUR_RAY_DEPTH``), so it checks every state within 12 steps of the start
+and no deeper.
 
-The results below were measured with ``nice -n 10 make -C model protocol``
-and ``nice -n 10 make -C model pipeline`` on an 8-thread host with rumur
-2025.02.02, while other jobs loaded the host to more than twice its thread
-count, so the run times are long. They include
-the registered picks, the vacant owner, rule 27 with the owner's
-reservation ahead of the round-robin, the kept record and conflict wake-up
-of rule 26 and the races of section 1.1. With generating and compiling the
-verifiers, the ``protocol`` target took 675 s and 531 s in two runs and the
-``pipeline`` target about 95 s. The two-pass run took 208 s and 91 s in
-those runs, which is the run nearest to the limit.
+The results below were measured with ``make -C model protocol pipeline`` on
+an 8-thread host with rumur 2025.02.02, while other jobs loaded it, so the
+run times are long. Each run has one invalidate (``INVALIDATE_LIMIT``) and
+at most one abort.
 
 .. list-table::
    :header-rows: 1
@@ -405,65 +285,48 @@ those runs, which is the run nearest to the limit.
      - Rules fired
      - Run time
      - Result
-   * - chf_cache_protocol
-     - 602,840
-     - 3,789,917
-     - 174 s
+   * - chf_cache_protocol, four rays
+     - 369,850
+     - 1,358,058
+     - 46 s
+     - No error to depth 12
+   * - chf_cache_protocol, two rays
+     - 725,159
+     - 3,022,344
+     - 71 s
      - No error
-   * - chf_cache_protocol, one way
-     - 498,432
-     - 2,632,058
-     - 81 s
-     - No error
-   * - chf_cache_protocol, earlier turn rule
-     - 207,997
-     - 986,491
-     - 17 s
-     - Bounded wait fails (section 6.6)
-   * - chf_cache_protocol, held hold
-     - 7,774
-     - 29,325
-     - 0 s
-     - Parked ray has a waker fails (section 6.9)
    * - chf_cache_protocol, old flag
-     - 93,143
-     - 446,630
-     - 9 s
-     - Way owner reserved twice (section 6.12)
-   * - chf_cache_protocol, two passes
-     - 689,297
-     - 3,883,230
-     - 208 s
-     - No error
-   * - chf_cache_protocol, released record
-     - 101,209
-     - 451,756
-     - 14 s
-     - Parked ray has a waker fails (section 6.10)
+     - 108,926
+     - 395,160
+     - 11 s
+     - Passed over twice (section 6.10)
+   * - chf_cache_protocol, loose hold
+     - 183,829
+     - 666,725
+     - 17 s
+     - Pass bound exceeded (section 6.11)
+   * - chf_cache_protocol, no priority
+     - 4,908
+     - 15,049
+     - 0 s
+     - Reserved past the holder (section 6.12)
    * - chf_cache_pipeline
      - 130,464
      - 444,387
-     - 96 s
+     - 108 s
      - No error
 
-Each run with an earlier rule stops at its counterexample, so its figures
-are those explored until then. The two threads find each counterexample
-along different traces from run to run, for example 36 and 41 steps for
-the swap of section 6.6 and 21 and 38 steps for section 6.9, and the traces
-of section 6 are those of one run.
-
-Most of each other run is spent in the liveness check. The message model
-checks only the drain, which implies its other liveness properties (section
-3), because with each of them checked as well the two-way run was cut off
-at 300 s, with the pipeline model running beside it. For the same reason the
-pipeline model no longer places reads of other sets at the bank stage
-(``REMOTE_READS``). With them it reached 255,474 states and was cut off at
-300 s in the liveness check. The two-way message model cannot exhaust a set,
-so the way owner stays idle there and its covers are met by the one-way run.
-The message model was also run once with three ray slots and two slots
-(1,405,826 states, 290 s, no error) before the pinned lines of
-rule 23 were added. That run is not part of ``make model`` and was not
-repeated.
+Each run with a part of the rule taken out stops at its counterexample, so
+its figures are those explored until then, and the two threads find it
+along different traces from run to run. The message model found no fault in
+the rule as written in the design document, section 7.5. Writing it showed
+that a holder left in the way mask was woken by every way given back in
+other sets and issued passes that could not allocate, and that a ray taking
+the turn from the full-file mask could be reserved an MSHR by the
+round-robin after its turn began. Both are now rules of section 7.5. With
+the invalidates unlimited and no drain check the two-ray run passed 1.6
+million states in 290 s without finishing, and with two invalidates, before
+a poisoned MSHR dropped its slot in the model, 2.0 million.
 
 5 Rules decided by the models
 =============================
@@ -499,14 +362,13 @@ the counterexample of section 6 that forced it.
        poisoned MSHR holds no way. The replacement order is free.
      - Section 5, decided
    * - 4
-     - When every way of the set is held by a live or filled MSHR, or the set
-       is owned by another ray (rule 25), a primary miss that could otherwise
-       allocate joins the way mask, parks and allocates nothing. A poison or
-       the end of a pin wakes the way owner, or the whole way mask while
-       there is no owner and no pick of one is pending. A join in the cycle
-       of the event is woken at once when it is the owner's or when no turn
-       runs in that cycle.
-     - C4, decided
+     - When every way of the set is held by a live or filled MSHR, or
+       the set is held for the holder of the turn (rule 25), a primary
+       miss that could otherwise allocate blocks. The ray joins the way
+       mask, parks, is starved and allocates nothing. A way given back,
+       by a poison or the free of a filled MSHR, wakes the way mask,
+       except in the held set, where it wakes only the holder.
+     - C4, Architecture 7.3
    * - 5
      - The compare stage sees the tags and MSHRs as they are at the start of
        the cycle, plus the free made by that cycle's last fill beat (tag
@@ -598,36 +460,35 @@ the counterexample of section 6 that forced it.
        still finds the file full joins the mask again.
      - C1
    * - 19
-     - A ray that holds a reservation allocates only its reserved MSHR, in
-       whichever pass group its primary miss comes. The reservation is armed
-       by the first pass group that reaches the cache after the grant, and
-       an armed reservation that is not used is released when that group
-       returns. A group already in the cache at the grant can use the
-       reservation but does not release it, and if that group ends the ray,
-       the slot free drops the reservation (rule 21).
-     - Section 4.2, decided
+     - A ray that holds a reservation allocates only its reserved MSHR,
+       in whichever pass group its primary miss comes. A group that
+       carried the reservation and did not use it releases it, which the
+       message model does at the lookup and the design at the return.
+       The holder keeps its reservation across its groups until its
+       served lane allocates it or is decided, or its turn ends. The
+       slot free drops any reservation (rule 21).
+     - Architecture 7.4, 7.5
    * - 20
      - A released reservation leaves its MSHR free and unreserved, and rule 9
        reserves it again for the next full-file waiter.
      - C2, registered pick
    * - 21
-     - Freeing a ray slot clears its wait records, its bits in the way mask
-       and in the full-file mask and its flag, drops its reservation and
-       ends its turn as way owner.
-     - Section 4.1
+     - Freeing a ray slot clears its wait records, its bits in the way
+       mask and in the full-file mask, its starved flag and its wake
+       flag, drops its reservation and ends its turn.
+     - Architecture 7.4
    * - 22
      - Abort makes every parked ray ready. An aborted ray's next pass ends it
        without a lookup. An aborted ray that is in flight at the abort returns
        by rule 16, so it can park, and is then woken by its fill.
      - Section 6, decided
    * - 23
-     - A filled MSHR keeps its way until no wait record names it and then
-       frees, and the free is reserved for a full-file waiter like any other.
-       A ray's indirection record ends at the first pass of its next pass
-       group, and its brick record at the last pass (rule 26), and a pass
-       that still misses takes a new record. An aborted ray's final pass ends
-       them too. A pinned ray is therefore never parked, and each waiter of a
-       fill finds the line at its next lookup.
+     - A filled MSHR keeps its way until no wait record names it and
+       then frees, and the free is reserved for a full-file waiter like
+       any other. A ray's record ends at its next pass group whatever
+       that group finds, except the holder's, which is kept until its
+       served lane is decided (rule 27). A pass that still misses takes
+       a new record, and a finish pass ends the ray's records.
      - Architecture 7.3, decided
    * - 24
      - A ray holds at most one wait record per cache, the MSHR that it waits
@@ -641,56 +502,45 @@ the counterexample of section 6 that forced it.
        the records that name it, and is pinned while the count is not zero.
      - Decided
    * - 25
-     - One ray at a time owns a set for a way. The first ray that joins
-       the way mask while the mask is empty becomes owner, and its set is
-       known. No other ray allocates in a known owner's set, so the owner
-       takes the next way given back there. A turn ends when a pass group
-       that the owner issued after it became owner returns without finding
-       its set held or the MSHR file full (rule 27), or when the owner's
-       slot is freed. The set is not held in the cycle in which the turn
-       ends, so a miss there in that cycle can allocate. Nor is it held in the cycle in which the last
-       pass of such a group blocks on a brick set, which then becomes the
-       owner's set. The other rays of the way mask stay parked, so the
-       next owner is picked round-robin over the ray slots from a mask
-       that still holds every waiting ray, and is woken. A pick that names
-       a ray which has just left the mask is retried in the next cycle, and
-       until then the owner is vacant and a way given back wakes no ray of
-       the mask. A ray picked in the cycle its pass group issues owns that
-       group. Its
-       set is known once it finds the set held. No other slot owns twice
-       before a waiting ray owns once, so a waiting ray gets a way after
-       at most one turn of every other ray slot. As owner it takes the
-       first way given back in its set after it has found the set held.
-     - Decided
+     - The starved flag is set by a block or a full file of a lane of
+       the step and cleared only at the step's READY or DONE write-back
+       or the slot free. When no ray holds the turn it goes to a starved
+       ray by a registered pick, and the new holder is woken. No slot
+       takes the turn twice while a starved ray waits. The holder keeps
+       the turn until its write-back or its slot free.
+     - Architecture 7.5
    * - 26
-     - A brick record of an earlier group stays through a pass group in
-       which a lane that hit replays for a third entry or a fill beat, and
-       the ray is woken at once, so it returns ready and is never parked
-       with a pin. A new wait that meets a record still held is not
-       recorded. The ray is woken at once to look up again when that record
-       names a filled MSHR. When it names a live MSHR, the ray parks on it
-       and is woken by its fill or poison, and a record met in this way by
-       the first pass of a group stays through the last pass of the group.
+     - A new wait that meets a record still held is not recorded. The
+       ray is woken at once to look up again when that record names a
+       filled MSHR. When it names a live MSHR, the ray parks on it and
+       is woken by its fill or poison, and a record met in this way by
+       the first pass of a group stays through the last pass of the
+       group.
      - Decided
    * - 27
-     - An owner whose pass group finds the MSHR file full keeps its turn and
-       joins the full-file mask, and its set stays held. The owner is also
-       flagged, and while the flag is set the next open MSHR is reserved for
-       the owner ahead of the round-robin of rule 9, whether or not the
-       owner is still in the mask, and no other ray allocates a free MSHR.
-       The flag clears when the owner is reserved or its turn ends. A
-       reserved ray that the hold blocks releases its reservation, which
-       then goes to the owner. Under the earlier rule that group ended the
-       turn, and two rays can swap between the masks (section 6.6)
-     - C4, G1
+     - The holder's full-file lookup sets its request instead of its
+       full-file bit, and a ray that takes the turn from the full-file
+       mask has its bit turned into the request. The next open MSHR is
+       reserved for the holder ahead of every other waiter. The holder's
+       block holds its set, where no other ray allocates, and a way
+       given back there wakes only the holder. The hold ends when the
+       holder allocates there, its served lane is decided or the turn
+       ends, and its end wakes the way mask. The holder's records end
+       when its served lane is decided or an invalidate poisons or frees
+       their MSHR.
+     - Architecture 7.5, sections 6.10 to 6.12
 
 6 Counterexamples
 =================
 
 Each counterexample below is a failing trace against the rules of the
-Chiffonade-RTU architecture, found on the way to the rules of section 5. Each is to be driven by a directed
-top-level test that reproduces the trace and checks the rule that fixed it.
-Rays are A and B, slots s0 to s2, MSHRs M0 and M1.
+Chiffonade-RTU design, found on the way to the rules of section 5. Each is
+to be driven by a directed top-level test that reproduces the trace and
+checks the rule that fixed it. Rays are A, B, C and D, slots s0 to s2, MSHRs
+M0 and M1. Sections 6.1 to 6.9 were found by earlier versions of the models
+(one set, two ray slots and, for section 6.8, groups of two passes) and
+still hold for the present rule. Sections 6.10 to 6.12 are the runs of
+section 2 with a part of the priority turn taken out.
 
 6.1 C1, reservation kept by a freed ray slot
 --------------------------------------------
@@ -781,42 +631,7 @@ Fixed by rule 9. The test sets the fill latency so that a full-file miss
 reaches the allocation stage in the cycle of another fill's last beat, and
 checks that the joining ray is reserved the freed MSHR.
 
-6.6 C4, owner's turn ended on a full file
------------------------------------------
-
-Message model with one way and the earlier turn rule, assertion "way waiter
-passed over by a second turn of a ray", 36 steps. The earlier RTL ended the
-turn in chf_bcache_waiters without looking at a join of the full-file mask,
-and rule 27 removes the fault. W is the only way of the set.
-
-1. B misses s1 and allocates M1 on W. A misses s0, finds W held and becomes
-   the set's owner.
-2. s1 is invalidated, so M1 is poisoned with its read outstanding, W is
-   given back and both rays are woken. B misses s1 again and is blocked by
-   A's hold. A allocates M0 on W, and its turn ends with no pick landed.
-3. M0's fill returns with an error and s0 is invalidated, so M0 is filled
-   without pins and still holds W. A looks up s0 and finds the file full.
-4. M1's dropped fill returns and M1 is reserved for A. A's group finds W
-   held and joins the way mask.
-5. The pick names B as owner. B's group finds the file full, because M1 is
-   reserved for A, and B's turn ends when the group returns. A returns and
-   releases M1.
-6. M1 is reserved for B, and the pick names A as owner. A's group finds the
-   file full, because M1 is reserved for B, and A's turn ends.
-7. B's group finds W held and, with the way mask empty, B owns the set
-   again. This is B's second turn while A waits for a way since step 4.
-
-Steps 5 to 7 repeat for as long as W stays held. With rule 27, B keeps its
-turn at step 5, M1 is reserved for it ahead of any other full-file waiter
-once A releases it, and B takes W when it is given back. In the design a filled MSHR without pins frees at once, so
-the test holds the ways with fills held in memory instead of M0. It holds
-every way of brick set 0 in this way and every other MSHR with held fills of other sets, one of them
-poisoned by an invalidate. Two rays then miss on set 0 and reach the two
-masks as in steps 4 and 5, and the poisoned read is released. The test
-checks that neither ray owns the set twice while the other waits, and that
-both rays finish once the holders' fills are released.
-
-6.7 Model faults found with the registered pick
+6.6 Model faults found with the registered pick
 -----------------------------------------------
 
 Two faults of the pipeline model itself showed when the registered pick was
@@ -833,7 +648,7 @@ already behaves as rules 19 and 21 state, and needs no new test for them.
    stayed with the freed slot (43 cycles). In chf_bcache_mshr the slot free
    drops the reservation.
 
-6.8 Plan faults found again
+6.7 Plan faults found again
 ---------------------------
 
 The models were also run with fixes from the design review taken out again,
@@ -861,32 +676,12 @@ change, the property that failed and the length of the trace.
      - Waiter bits only for live rays
      - Message model, 8 steps
 
-6.9 C2, hold of the start of the cycle
---------------------------------------
+6.8 C3, met record released at the last pass
+--------------------------------------------
 
-Message model with one way and ``HOLD_RELEASED_AT_TURN_END`` false,
-invariant "parked ray has a waker", 21 steps. W is the only way.
-
-1. B misses s1 and allocates M1 on W, whose fill returns with an error. The
-   abort marks B, its final pass ends it, and its slot is freed and taken by
-   a new ray B.
-2. A misses s0 and finds W held by M1. The way mask is empty, so A becomes
-   the set's owner and parks.
-3. M1's pin ends, W is given back and A is woken. A's next group allocates M0
-   on W. Then s0 is invalidated, so M0 is poisoned, W is free and A is woken.
-4. In one cycle A's group returns, which ends A's turn, and B misses s0. B
-   sees the hold of the start of the cycle, and because no turn runs at the
-   end of the cycle it becomes owner of the set and parks.
-5. No MSHR holds W, so no way is given back and B is never woken.
-
-The design lets the hold go in that cycle (design review, C2), and B's miss
-allocates W. dv/unit/bcache case 5 drives the shared cycle.
-
-6.10 C3, met record released at the last pass
----------------------------------------------
-
-Two-pass run with ``KEEP_MET_RECORD`` false, invariant "parked ray has a
-waker", 18 steps, one ray A with lanes on s0 and s1.
+Earlier two-pass run with the met record released at the last pass,
+invariant "parked ray has a waker", 18 steps, one ray A with lanes on s0 and
+s1.
 
 1. A's first group allocates M1 for s1, and s1 is invalidated, which poisons
    M1 and wakes A. Its second pass allocates M0 for s0 and takes the record.
@@ -903,8 +698,8 @@ waker", 18 steps, one ray A with lanes on s0 and s1.
 The design keeps a record met by the first pass through the last pass
 (rule 26), and dv/unit/bcache case 6 drives the kept record.
 
-6.11 Model faults found with the two-pass groups
-------------------------------------------------
+6.9 Model faults found with the two-pass groups
+-----------------------------------------------
 
 Two faults of the message model itself showed when groups of two passes
 were added, and the model was changed as follows.
@@ -918,62 +713,76 @@ were added, and the model was changed as follows.
    (8 steps). Such a ray now stays in the mask until its slot is freed, as
    in the design, and is no longer counted by the bounded wait.
 
-6.12 O1, flag set again beside the owner's grant
-------------------------------------------------
+6.10 Starved flag cleared at every issue
+----------------------------------------
 
-Message model with one way and ``RESERVED_PASS_SETS_FLAG`` true, assertion
-"way owner reserved twice", 30 steps. W is the only way.
+Two-ray run with ``FLAG_KEPT_IN_FLIGHT`` false, assertion "starved ray
+passed over twice by one slot", 21 steps.
 
-1. A misses s0 and allocates M0 on W. B misses s1, finds W held and becomes
-   the set's owner.
-2. s0 is invalidated, so M0 is poisoned with its read outstanding and W is
-   given back. A is held by B's hold and joins the way mask, and B
-   allocates M1 on W, which ends B's turn.
-3. A is picked as owner. Its group finds the file full, because M0 and M1
-   are in use, so A keeps its turn and is flagged.
-4. M0's dropped fill returns and M0 frees, and its registered pick for A
-   has not landed yet. s1 is invalidated, M1 is poisoned and W is given back,
-   which wakes A, and A issues an early pass.
-5. M1's dropped fill returns. In one cycle M1 is reserved for A, which
-   clears the flag, and A's pass finds the file full and sets the flag
-   again.
-6. M0 is reserved for A as well, and A holds two reservations.
+1. B misses s1 and allocates M0. s1 is invalidated, which poisons M0 with
+   its read outstanding and wakes B, and B misses s1 again and allocates M1.
+2. A looks up s0 and finds the file full. It joins the full-file mask and is
+   starved.
+3. M1's fill returns with an error. B hits its error line and finishes,
+   which frees M1, and a new ray B looks up s0, finds the file full because
+   A waits on it, and is starved.
+4. M1 is reserved for A. A's pass clears its flag at the issue, misses s0 and
+   allocates M1, and the good fill returns.
+5. The turn goes to B, which hits s0 and ends its turn with its write-back.
+6. B's next step looks up s2 and finds the file full, because M0 is still
+   poisoned and A pins M1. B is starved, and the turn goes to B a second time
+   while A's step, begun in step 2, has not completed.
 
-The design gives no rule for this case (design review, O1), and
-chf_bcache_mshr asserts that a ray holds at most one reservation. With the
-rule that a pass of a reserved ray does not set the flag, the model finds no
-error. The test drives the flagged owner's early pass to the allocation
-stage in the cycle in which its reservation is granted and checks that the
-owner holds one reservation and allocates it.
+With the flag kept until the step completes, A is still starved at step 5,
+so the pick at step 6 must name A. The test poisons one MSHR with its read
+held in memory, parks two rays on the full file, lets one of them issue in
+flight while the other takes the turn, and checks with the turn probe that
+the first takes the next turn.
 
-6.13 Way waiter passed while it is in flight
---------------------------------------------
+6.11 Holder without a hold
+--------------------------
 
-One-way message model with ``FLAGGED_OWNER_WOKEN`` true, assertion "way
-waiter passed over by a second turn of a ray", 67 steps. W is the only way.
-The way-mask bound of the architecture (section 7.3) holds for a ray that
-stays in the way mask, and this trace breaks only the stricter bound of the
-model, which counts from the lookup that found no way.
+Two-ray run with five slots and ``HOLD_KEPT`` false, assertion "holder
+issued more pass groups than its bound", 35 steps. Slots s0, s2 and s4 fall
+in set 0, whose only way is W0. Every fill in the trace returns with an
+error, and each ray B below is a new ray in the slot of the one before.
 
-1. A's filled MSHR M0 keeps W without pins after s0 is invalidated. B misses
-   s1, finds W held and owns the set, and A's next lookup joins the way mask.
-2. M0 frees and B allocates on W, which ends its turn. A is picked, finds
-   the file full and is flagged. A way given back wakes the flagged A, its
-   early pass is reserved M0 and allocates it on W, and A's turn ends. B
-   finds W held and joins the way mask.
-3. M0's fill returns with an error while A's group is in flight, and s0 is
-   invalidated. A's next lookup finds W held by M0 and joins the way mask,
-   but the fill's wake-up makes it ready at its return, and it issues
-   again, which takes it out of the mask.
-4. M0 frees. B is picked and allocates on W, a first turn of B while A
-   waits. M0 fills again for B and s1 is invalidated.
-5. B's next lookup finds W held. The way mask is empty, because A is in
-   flight, so B becomes owner without a pick, a second turn of B while A
-   waits.
+1. B misses s0 and allocates M1 on W0. A looks up s2, blocks and is starved.
+2. M1's fill returns. The turn goes to A, whose first pass finds W0 pinned by
+   B and blocks.
+3. B hits its error line and finishes, which gives W0 back. The next B
+   misses s4 and takes W0 with M1 before A looks up again, and A's second
+   pass blocks.
+4. Step 3 repeats with s0 and again with s4, and A's third and fourth passes
+   block.
+5. B finishes once more, A's fifth pass allocates M1 on W0, and its sixth
+   finds its line.
 
-Step 1 and step 3 rely on a filled MSHR that keeps its way after its
-invalidate, which the design frees at once (rule 14), and step 5 needs B's
-fill and two of its groups inside one group of A. The case therefore shows
-that a ray woken while in the way mask can be passed by a ray that joins the
-empty mask, and not that the design's bound fails. The wake-up stays off in
-the runs that must pass.
+With the hold, A's first block holds set 0, B's miss in step 3 blocks, and
+A takes W0 at its second pass. The test holds both ways of a layout-build
+set with fills held in memory, starves a ray on another brick of that set
+and, once it has the turn, releases the fills while other rays miss further
+bricks of the set.
+It checks that those rays block, that the holder allocates the first way
+given back, and that the turn lasts at most three pass groups of the holder
+after the release.
+
+6.12 Holder waiting in the round-robin
+--------------------------------------
+
+Two-ray run with ``PRIORITY_RESERVATION`` false, assertion "MSHR reserved
+past the holder", 14 steps.
+
+1. A misses s1 and allocates M1. B misses s0 and allocates M0.
+2. M1's fill returns with an error. s0 is invalidated, which poisons M0 with
+   its read outstanding and wakes B.
+3. B looks up s0 and finds the file full, because M0 is poisoned and M1 is
+   pinned by A. B joins the full-file mask and is starved.
+4. A hits its error line and finishes, which frees M1. A new ray A looks up
+   s0 and finds the file full, because B waits on it, and is starved.
+5. The turn goes to B, and the round-robin reserves M1 for A.
+
+With the rule, B's bit in the full-file mask becomes its request when the
+turn lands, and M1 is reserved for B. The test fills every MSHR with held or
+poisoned fills, parks two rays in the full-file mask, lets one of them take
+the turn and checks that the next freed MSHR goes to the holder.

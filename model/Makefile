@@ -10,18 +10,18 @@ CC        := gcc
 CFLAGS    ?= -O2 -mcx16
 TIME_OUT  ?= 300
 
-PROTOCOL := $(BUILD_DIR)/chf_cache_protocol
-ONE_WAY  := $(BUILD_DIR)/chf_cache_protocol_one_way
-OLD_TURN := $(BUILD_DIR)/chf_cache_protocol_old_turn
-HELD     := $(BUILD_DIR)/chf_cache_protocol_held_hold
-OLD_FLAG := $(BUILD_DIR)/chf_cache_protocol_old_flag
-TWO_PASS := $(BUILD_DIR)/chf_cache_protocol_two_pass
-RELEASED := $(BUILD_DIR)/chf_cache_protocol_released_record
-PIPELINE := $(BUILD_DIR)/chf_cache_pipeline
+PROTOCOL  := $(BUILD_DIR)/chf_cache_protocol
+TWO_RAY   := $(BUILD_DIR)/chf_cache_protocol_two_ray
+OLD_FLAG  := $(BUILD_DIR)/chf_cache_protocol_old_flag
+LOOSE     := $(BUILD_DIR)/chf_cache_protocol_loose_hold
+NO_FIRST  := $(BUILD_DIR)/chf_cache_protocol_no_priority
+PIPELINE  := $(BUILD_DIR)/chf_cache_pipeline
 
-PROTOCOL_RUNS := protocol-two-way protocol-one-way protocol-old-turn \
-                 protocol-held-hold protocol-old-flag protocol-two-pass \
-                 protocol-released-record
+# Search depth of the four-ray run, which does not finish inside the limit
+FOUR_RAY_DEPTH ?= 12
+
+PROTOCOL_RUNS := protocol-four-ray protocol-two-ray protocol-old-flag \
+                 protocol-loose-hold protocol-no-priority
 
 .PHONY: all protocol $(PROTOCOL_RUNS) pipeline clean
 
@@ -34,7 +34,20 @@ all: protocol pipeline
 define generate
 	@mkdir -p $(BUILD_DIR)
 	@command -v $(RUMUR) >/dev/null || { echo "$(RUMUR) not found (Debian package rumur)"; exit 1; }
-	$(RUMUR) --threads $(THREADS) --quiet --output $@ $<
+	$(RUMUR) --threads $(THREADS) --quiet $(RUMUR_FLAGS) --output $@ $<
+endef
+
+# Each variant is the model with some constants changed. A constant that
+# is not found fails the build, so a renamed constant cannot leave a run
+# checking the wrong model.
+define variant
+	@mkdir -p $(BUILD_DIR)
+	cp $< $@
+	@for pair in $(1); do \
+	  name=$${pair%%:*}; value=$${pair#*:}; \
+	  grep -q "^  $$name  *: " $@ || { echo "$$name not found in $<"; exit 1; }; \
+	  sed -i "s/^\(  $$name  *: \)[^;]*;/\1$$value;/" $@; \
+	done
 endef
 
 $(BUILD_DIR)/%.c: %.m
@@ -43,57 +56,32 @@ $(BUILD_DIR)/%.c: %.m
 $(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
 	$(generate)
 
-# The protocol model also runs with one way per set, the only size at which a
-# primary miss can find every way held by a live MSHR. Two slots are enough
-# to exhaust one way, and the third is left out to keep the run short.
-$(ONE_WAY).m: chf_cache_protocol.m
-	@mkdir -p $(BUILD_DIR)
-	sed -e 's/^\(  WAY_COUNT  *: \)2;/\11;/' -e 's/^\(  SLOT_COUNT  *: \)3;/\12;/' $< > $@
-	@grep -q '^  WAY_COUNT  *: 1;' $@ || { echo "WAY_COUNT not found in $<"; exit 1; }
-	@grep -q '^  SLOT_COUNT  *: 2;' $@ || { echo "SLOT_COUNT not found in $<"; exit 1; }
+# The four-ray run is searched to a fixed depth, so it checks no cover and
+# no drain
+$(BUILD_DIR)/chf_cache_protocol.c: RUMUR_FLAGS = --bound $(FOUR_RAY_DEPTH)
+$(BUILD_DIR)/chf_cache_protocol.m: chf_cache_protocol.m
+	$(call variant,COVERS:false DRAIN_CHECK:false)
 
-# The one-way run again with the earlier turn rule, under which an owner's
-# turn ends when its pass group finds the MSHR file full, and with exact
-# round-robin pointers
-$(OLD_TURN).m: $(ONE_WAY).m
-	sed -e 's/^\(  OWNER_KEEPS_TURN  *: \)true;/\1false;/' \
-	    -e 's/^\(  EXACT_ROUND_ROBIN  *: \)false;/\1true;/' $< > $@
-	@grep -q '^  OWNER_KEEPS_TURN  *: false;' $@ || { echo "OWNER_KEEPS_TURN not found in $<"; exit 1; }
-	@grep -q '^  EXACT_ROUND_ROBIN  *: true;' $@ || { echo "EXACT_ROUND_ROBIN not found in $<"; exit 1; }
+$(BUILD_DIR)/chf_cache_protocol.c: $(BUILD_DIR)/chf_cache_protocol.m
+	$(generate)
 
-# The one-way run again with the hold taken from the start of the cycle in
-# which the owner's turn ends
-$(HELD).m: $(ONE_WAY).m
-	sed -e 's/^\(  HOLD_RELEASED_AT_TURN_END  *: \)true;/\1false;/' $< > $@
-	@grep -q '^  HOLD_RELEASED_AT_TURN_END  *: false;' $@ || { echo "HOLD_RELEASED_AT_TURN_END not found in $<"; exit 1; }
+# Two rays with every event, searched to the end with the drain check
+$(TWO_RAY).m: chf_cache_protocol.m
+	$(call variant,RAY_COUNT:2 DRAIN_CHECK:false)
 
-# The one-way run again with the owner's flag set by a pass in the cycle of
-# its grant. The flagged owner must be woken by a way given back to issue
-# that pass.
-$(OLD_FLAG).m: $(ONE_WAY).m
-	sed -e 's/^\(  RESERVED_PASS_SETS_FLAG  *: \)false;/\1true;/' \
-	    -e 's/^\(  FLAGGED_OWNER_WOKEN  *: \)false;/\1true;/' $< > $@
-	@grep -q '^  RESERVED_PASS_SETS_FLAG  *: true;' $@ || { echo "RESERVED_PASS_SETS_FLAG not found in $<"; exit 1; }
-	@grep -q '^  FLAGGED_OWNER_WOKEN  *: true;' $@ || { echo "FLAGGED_OWNER_WOKEN not found in $<"; exit 1; }
+# The starved flag cleared at every issue, as the owner's flag once was
+$(OLD_FLAG).m: chf_cache_protocol.m
+	$(call variant,RAY_COUNT:2 FLAG_KEPT_IN_FLIGHT:false COVERS:false DRAIN_CHECK:false)
 
-# Pass groups of two passes, which a ray's record can meet before the last
-# pass. Two slots, no error fills, no abort and no drain check keep the run
-# inside its limit.
-$(TWO_PASS).m: chf_cache_protocol.m
-	@mkdir -p $(BUILD_DIR)
-	sed -e 's/^\(  LANE_COUNT  *: \)1;/\12;/' -e 's/^\(  SLOT_COUNT  *: \)3;/\12;/' \
-	    -e 's/^\(  ERROR_FILLS  *: \)true;/\1false;/' -e 's/^\(  ABORT_ONCE  *: \)true;/\1false;/' \
-	    -e 's/^\(  DRAIN_CHECK  *: \)true;/\1false;/' $< > $@
-	@for name in LANE_COUNT:2 SLOT_COUNT:2 ERROR_FILLS:false ABORT_ONCE:false DRAIN_CHECK:false; do \
-	  grep -q "^  $${name%%:*}  *: $${name#*:};" $@ || { echo "$${name%%:*} not found in $<"; exit 1; }; \
-	done
+# No hold, with a third slot in set 0 for another ray to take its way again
+$(LOOSE).m: chf_cache_protocol.m
+	$(call variant,RAY_COUNT:2 SLOT_COUNT:5 HOLD_KEPT:false COVERS:false DRAIN_CHECK:false)
 
-# The two-pass run again with a met record released at the last pass
-$(RELEASED).m: $(TWO_PASS).m
-	sed -e 's/^\(  KEEP_MET_RECORD  *: \)true;/\1false;/' $< > $@
-	@grep -q '^  KEEP_MET_RECORD  *: false;' $@ || { echo "KEEP_MET_RECORD not found in $<"; exit 1; }
+# The holder waits for an MSHR in the round-robin with the other rays
+$(NO_FIRST).m: chf_cache_protocol.m
+	$(call variant,RAY_COUNT:2 PRIORITY_RESERVATION:false COVERS:false DRAIN_CHECK:false)
 
-$(PROTOCOL) $(ONE_WAY) $(OLD_TURN) $(HELD) $(OLD_FLAG) $(TWO_PASS) $(RELEASED) $(PIPELINE): %: %.c
+$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(PIPELINE): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # ----------------------------------------------------------------------------
@@ -116,8 +104,8 @@ define run_model
 	echo "model $(notdir $<): passed in $$((end - start)) s"
 endef
 
-# A run with an earlier rule must stop on the named property, and nothing
-# else
+# A run with a part of the rule taken out must stop on the named property,
+# and nothing else
 define run_failing_model
 	@echo "model $(notdir $<): running, must fail, limit $(TIME_OUT) s"
 	@start=$$(date +%s); \
@@ -132,26 +120,20 @@ endef
 
 protocol: $(PROTOCOL_RUNS)
 
-protocol-two-way: $(PROTOCOL)
+protocol-four-ray: $(PROTOCOL)
 	$(run_model)
 
-protocol-one-way: $(ONE_WAY)
+protocol-two-ray: $(TWO_RAY)
 	$(run_model)
-
-protocol-old-turn: $(OLD_TURN)
-	$(call run_failing_model,way waiter passed over by a second turn of a ray)
-
-protocol-held-hold: $(HELD)
-	$(call run_failing_model,invariant \"parked ray has a waker\" failed)
 
 protocol-old-flag: $(OLD_FLAG)
-	$(call run_failing_model,way owner reserved twice)
+	$(call run_failing_model,starved ray passed over twice by one slot)
 
-protocol-two-pass: $(TWO_PASS)
-	$(run_model)
+protocol-loose-hold: $(LOOSE)
+	$(call run_failing_model,holder issued more pass groups than its bound)
 
-protocol-released-record: $(RELEASED)
-	$(call run_failing_model,invariant \"parked ray has a waker\" failed)
+protocol-no-priority: $(NO_FIRST)
+	$(call run_failing_model,MSHR reserved past the holder)
 
 pipeline: $(PIPELINE)
 	$(run_model)

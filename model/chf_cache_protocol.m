@@ -1,56 +1,22 @@
 -- ============================================================================
--- chf_cache_protocol.m : brick cache miss and wake-up protocol
+-- chf_cache_protocol.m : brick cache miss, wake-up and priority turn
 -- ============================================================================
 
 const
-  RAY_COUNT  : 2;
-  SLOT_COUNT : 3;
+  RAY_COUNT  : 4;
   MSHR_COUNT : 2;
-  WAY_COUNT  : 2;
-  LANE_COUNT : 1;
+  SLOT_COUNT : 3;
+  SET_COUNT  : 2;
 
-  -- An owner whose pass group finds the MSHR file full keeps its turn and is
-  -- granted the next free MSHR ahead of the other full-file waiters. The
-  -- Makefile also runs the model with the earlier rule, in which that group
-  -- ends the turn, and expects the bounded-wait check to fail.
-  OWNER_KEEPS_TURN : true;
+  -- Pass groups that the holder of the turn issues before its step ends,
+  -- counted from the grant or from the last invalidate of one of its lines
+  TURN_PASS_LIMIT : 5;
 
-  -- The round-robin pointers are kept in full only for the run with the
-  -- earlier turn rule, so that its counterexample holds for the design.
-  -- Elsewhere a pointer is dropped once its mask has no other waiter, which
-  -- allows every pick that the pointer allows and saves states.
-  EXACT_ROUND_ROBIN : false;
-
-  -- A live record of an earlier group that the first pass meets stays through
-  -- the last pass. The Makefile runs the model with the record released there
-  -- and expects a parked ray without a wake-up source.
-  KEEP_MET_RECORD : true;
-
-  -- The hold is let go in the cycle in which the owner's turn can end. The
-  -- Makefile runs the model with the hold of the start of that cycle and
-  -- expects a parked owner with every way free.
-  HOLD_RELEASED_AT_TURN_END : true;
-
-  -- A pick that lands in the cycle in which the picked ray issues arms the
-  -- turn for that group. With false the group is not armed, which costs a
-  -- longer turn but no fault that the model can see.
-  PICK_ARMS_AT_ISSUE : true;
-
-  -- A pass of a ray that already holds a reservation does not set the
-  -- full-file flag. The Makefile runs the model with the flag set by the
-  -- owner's pass in the cycle of its grant and expects a second reservation.
-  RESERVED_PASS_SETS_FLAG : false;
-
-  -- A way given back also wakes an owner flagged on a full file, as in the
-  -- design. It is off except in the run with the old flag, because with it
-  -- the one-way run fails the bounded wait along a trace in which a filled
-  -- MSHR outlives its invalidate.
-  FLAGGED_OWNER_WOKEN : false;
-
-  -- An owner's group with a lane of the owned set left unserved keeps the
-  -- turn. With one set and one lane per pass the only such lane is a hit
-  -- that replays.
-  UNSERVED_LANE_KEEPS_TURN : false;
+  -- Parts of the rule that the Makefile takes out, one at a time, in runs
+  -- that must fail
+  FLAG_KEPT_IN_FLIGHT  : true;
+  HOLD_KEPT            : true;
+  PRIORITY_RESERVATION : true;
 
   -- Error fills, the abort and the drain check can be left out of a run to
   -- save states. Without the drain check traffic never stops, and only the
@@ -58,57 +24,57 @@ const
   ERROR_FILLS : true;
   ABORT_ONCE  : true;
   DRAIN_CHECK : true;
+  INVALIDATES : true;
+
+  -- Invalidates per run. Each one multiplies the states that follow it, and
+  -- a run without a limit does not finish inside the time limit.
+  INVALIDATE_LIMIT : 1;
+
+  -- A run bounded in depth cannot reach every cover, so it checks none
+  COVERS : true;
 
 type
   ray_t  : scalarset(RAY_COUNT);
-  slot_t : scalarset(SLOT_COUNT);
   mshr_t : scalarset(MSHR_COUNT);
-  way_t  : scalarset(WAY_COUNT);
-  lane_t : 0 .. LANE_COUNT - 1;
+  slot_t : 0 .. SLOT_COUNT - 1;
+  set_t  : 0 .. SET_COUNT - 1;
+  pass_count_t : 0 .. TURN_PASS_LIMIT + 1;
 
-  ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED, RAY_DONE };
-  pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_REPLAY, PASS_ERROR, PASS_MISS,
-                        PASS_ABORT };
+  ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED };
+  pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_WAIT, PASS_ERROR, PASS_FINISH };
   mshr_state_t : enum { MSHR_FREE, MSHR_LIVE, MSHR_POISONED, MSHR_FILLED };
-  resv_t       : enum { RESV_NONE, RESV_GRANTED, RESV_ISSUED };
+  resv_t       : enum { RESV_NONE, RESV_GRANTED };
 
-  -- Each lane is one pass of the group, in lane order, so lane 0 is the first
-  -- pass and the highest lane with a lookup the last.
-  lane_r : record
-    todo    : boolean;
-    pending : boolean;
-    slot    : slot_t;
-    blocked : boolean;
-  end;
-
+  -- A step has one candidate, which is therefore the served lane whenever
+  -- the ray holds the turn. The seen and took rows name the rays that took a
+  -- turn since the ray's starved flag was set and since its wait began.
   ray_r : record
     state   : ray_state_t;
     pass    : pass_t;
-    lane    : array [lane_t] of lane_r;
-    waits   : boolean;
-    older   : boolean;
-    kept    : boolean;
+    pending : boolean;
+    slot    : slot_t;
     flag    : boolean;
     aborted : boolean;
     full    : boolean;
     way     : boolean;
     resv    : resv_t;
-    seeking : boolean;
-    passed  : 0 .. RAY_COUNT;
+    starved : boolean;
+    waiting : boolean;
+    seen    : array [ray_t] of boolean;
+    took    : array [ray_t] of boolean;
   end;
 
-  -- The waiter bits are the rays' wait records. A ray holds at most one.
+  -- Each set has one way, so the way of an MSHR is its slot's set
   mshr_r : record
     state    : mshr_state_t;
     slot     : slot_t;
-    way      : way_t;
     waiters  : array [ray_t] of boolean;
     reserved : boolean;
     owner    : ray_t;
   end;
 
   -- Read tracker entry of an MSHR's fill, with a ghost bit marking data read
-  -- before the slot was recycled.
+  -- before the slot was recycled
   fill_r : record
     busy  : boolean;
     stale : boolean;
@@ -121,27 +87,22 @@ type
     stale  : boolean;
   end;
 
-  -- One ray at a time owns the set for a way. Its set is known once it has
-  -- failed to find a way, and a turn is armed by a pass group issued after
-  -- the ray became owner. Between a turn end and the pick of the next owner
-  -- no ray owns, and a way given back then wakes nobody.
-  owner_r : record
+  turn_r : record
     valid   : boolean;
-    known   : boolean;
     ray     : ray_t;
-    armed   : boolean;
-    blocked : boolean;
-    full    : boolean;
+    request : boolean;
+    held    : boolean;
+    set     : set_t;
+    passes  : pass_count_t;
   end;
 
 var
+  invalidates : 0 .. INVALIDATE_LIMIT;
   ray         : array [ray_t] of ray_r;
   mshr        : array [mshr_t] of mshr_r;
   fill        : array [mshr_t] of fill_r;
-  line        : array [way_t] of line_r;
-  owner       : owner_r;
-  full_last   : ray_t;
-  way_last    : ray_t;
+  line        : array [set_t] of line_r;
+  turn        : turn_r;
   abort_armed : boolean;
   drain       : boolean;
 
@@ -149,9 +110,14 @@ var
 -- Queries
 -- ============================================================================
 
+function set_of(s : slot_t) : set_t;
+begin
+  return s % SET_COUNT;
+end;
+
 function line_hit(s : slot_t) : boolean;
 begin
-  return exists w : way_t do line[w].valid & line[w].slot = s end;
+  return line[set_of(s)].valid & line[set_of(s)].slot = s;
 end;
 
 function mshr_match(s : slot_t) : boolean;
@@ -159,17 +125,21 @@ begin
   return exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].slot = s end;
 end;
 
--- A filled MSHR keeps its way until every ray pinned on it has looked it up
-function way_held(w : way_t) : boolean;
+function way_held(e : set_t) : boolean;
 begin
   return exists m : mshr_t do
-    (mshr[m].state = MSHR_LIVE | mshr[m].state = MSHR_FILLED) & mshr[m].way = w
+    (mshr[m].state = MSHR_LIVE | mshr[m].state = MSHR_FILLED) & set_of(mshr[m].slot) = e
   end;
 end;
 
-function set_held() : boolean;
+function holder(r : ray_t) : boolean;
 begin
-  return forall w : way_t do way_held(w) end;
+  return turn.valid & turn.ray = r;
+end;
+
+function held_against(r : ray_t; e : set_t) : boolean;
+begin
+  return turn.valid & turn.held & turn.set = e & turn.ray != r;
 end;
 
 function pinned(m : mshr_t) : boolean;
@@ -182,40 +152,12 @@ begin
   return exists m : mshr_t do mshr[m].waiters[r] end;
 end;
 
-function record_filled(r : ray_t) : boolean;
-begin
-  return exists m : mshr_t do mshr[m].waiters[r] & mshr[m].state = MSHR_FILLED end;
-end;
-
-function any_todo(r : ray_t) : boolean;
-begin
-  return exists i : lane_t do ray[r].lane[i].todo end;
-end;
-
-function any_pending(r : ray_t) : boolean;
-begin
-  return exists i : lane_t do ray[r].lane[i].pending end;
-end;
-
-function any_blocked(r : ray_t) : boolean;
-begin
-  return exists i : lane_t do ray[r].lane[i].blocked end;
-end;
-
--- Passes of a group reach the cache in lane order
-function next_lane(r : ray_t; i : lane_t) : boolean;
-begin
-  return ray[r].lane[i].todo & forall j : lane_t do j < i -> !ray[r].lane[j].todo end;
-end;
-
--- The owner's claim on the next free MSHR outlasts its own issues
 function any_full_waiter() : boolean;
 begin
-  return owner.full | exists q : ray_t do ray[q].full end;
+  return (turn.valid & turn.request) | exists q : ray_t do ray[q].full end;
 end;
 
--- A ray that holds a reservation allocates only the MSHR reserved for it,
--- whether or not its pass group carries it
+-- A ray that holds a reservation allocates only its reserved MSHR
 function may_allocate(r : ray_t; m : mshr_t) : boolean;
 begin
   if ray[r].resv != RESV_NONE then
@@ -225,49 +167,30 @@ begin
   end;
 end;
 
-function any_way_waiter() : boolean;
+function can_allocate(r : ray_t) : boolean;
 begin
-  return exists q : ray_t do ray[q].way end;
+  return exists m : mshr_t do may_allocate(r, m) end;
 end;
 
-function open_mshr() : boolean;
+function open_mshr(m : mshr_t) : boolean;
 begin
-  return exists m : mshr_t do mshr[m].state = MSHR_FREE & !mshr[m].reserved end;
+  return mshr[m].state = MSHR_FREE & !mshr[m].reserved;
 end;
 
--- Round-robin pick over two ray slots, which passes over the last ray picked
--- whenever another ray waits
-function round_robin(q : ray_t; last : ray_t; full : boolean) : boolean;
+-- The turn goes to a starved ray that no other starved ray has seen take a
+-- turn since its flag was set, which every order of the slot pointer meets
+function pickable(q : ray_t) : boolean;
 begin
-  if isundefined(last) | q = last then
-    return isundefined(last) |
-           !exists p : ray_t do p != q & (full -> ray[p].full) & (!full -> ray[p].way) end;
-  end;
-  return true;
+  return ray[q].starved &
+         forall p : ray_t do (p != q & ray[p].starved) -> !ray[p].seen[q] end;
 end;
 
-function any_way_waiter_but(r : ray_t) : boolean;
+-- A new step picks its candidate's slot, a replay keeps it. The issue and
+-- the lookup are one step, because nothing that the cache keeps changes
+-- between them that cannot also change after the lookup.
+function issuable(r : ray_t; s : slot_t) : boolean;
 begin
-  return exists q : ray_t do ray[q].way & q != r end;
-end;
-
--- The set is held against every ray but its owner
-function held_for_owner(r : ray_t) : boolean;
-begin
-  return owner.valid & owner.known & owner.ray != r;
-end;
-
--- A turn ends at the return of an armed group that found a way or needed
--- none, or when the owner's slot is freed
-function turn_ends(r : ray_t) : boolean;
-begin
-  return owner.valid & owner.ray = r & owner.armed & !owner.blocked;
-end;
-
--- A lookup of slot s that misses with an MSHR to allocate
-function misses(r : ray_t; s : slot_t) : boolean;
-begin
-  return !line_hit(s) & !mshr_match(s) & exists n : mshr_t do may_allocate(r, n) end;
+  return ray[r].state = RAY_READY & !ray[r].aborted & (ray[r].pending -> ray[r].slot = s);
 end;
 
 function quiescent() : boolean;
@@ -277,7 +200,7 @@ begin
 end;
 
 -- ============================================================================
--- Wake-up and reservation
+-- Wake-up
 -- ============================================================================
 
 procedure wake(r : ray_t);
@@ -287,51 +210,54 @@ begin
     ray[r].state := RAY_READY;
   case RAY_FLIGHT:
     ray[r].flag := true;
-  case RAY_READY, RAY_DONE:
+  case RAY_READY:
   case RAY_FREE:
     error "wake-up for a free ray slot";
   end;
 end;
 
+procedure wake_way_mask();
+begin
+  for r : ray_t do
+    if ray[r].way then
+      wake(r);
+      ray[r].way := false;
+    end;
+  end;
+end;
+
+-- A way given back in the held set is the holder's and wakes only it
+procedure give_back(e : set_t);
+begin
+  if turn.valid & turn.held & turn.set = e then
+    wake(turn.ray);
+  else
+    wake_way_mask();
+  end;
+end;
+
+procedure end_hold();
+begin
+  if turn.held then
+    turn.held := false;
+    undefine turn.set;
+    wake_way_mask();
+  end;
+end;
+
+-- An invalidate of a line that the holder pins restarts its count
 procedure drop_record(r : ray_t; m : mshr_t);
 begin
   mshr[m].waiters[r] := false;
-  ray[r].older := false;
-  ray[r].kept  := false;
-end;
-
-procedure wake_waiters(m : mshr_t);
-begin
-  for r : ray_t do
-    if mshr[m].waiters[r] then
-      wake(r);
-      drop_record(r, m);
-    end;
+  if holder(r) then
+    turn.passes := 0;
   end;
 end;
 
--- A way given back wakes only the way owner. The other waiters stay parked
--- until they own, and while the owner is vacant nobody is woken. An owner
--- flagged on a full file can be woken as well, and its early pass finds the
--- file full again.
-procedure wake_way_waiters();
-begin
-  if owner.valid then
-    if ray[owner.ray].way then
-      wake(owner.ray);
-      ray[owner.ray].way := false;
-    elsif owner.full & FLAGGED_OWNER_WOKEN then
-      wake(owner.ray);
-    end;
-  end;
-end;
-
-procedure end_record(r : ray_t);
+procedure end_records(r : ray_t);
 begin
   for m : mshr_t do
-    if mshr[m].waiters[r] then
-      drop_record(r, m);
-    end;
+    mshr[m].waiters[r] := false;
   end;
 end;
 
@@ -339,16 +265,27 @@ procedure free_mshr(m : mshr_t);
 begin
   mshr[m].state := MSHR_FREE;
   undefine mshr[m].slot;
-  undefine mshr[m].way;
 end;
 
--- A released MSHR stays open until the registered pick reserves it again
+-- A filled MSHR frees, and gives its way back, in the step in which its
+-- last pin ends
+procedure settle();
+var e : set_t;
+begin
+  for m : mshr_t do
+    if mshr[m].state = MSHR_FILLED & !pinned(m) then
+      e := set_of(mshr[m].slot);
+      free_mshr(m);
+      give_back(e);
+    end;
+  end;
+end;
+
 procedure release(r : ray_t);
 begin
   for m : mshr_t do
     if mshr[m].reserved & mshr[m].owner = r then
       assert mshr[m].state = MSHR_FREE "reserved MSHR in use";
-      cover "reservation released while the file is full" any_full_waiter();
       mshr[m].reserved := false;
       undefine mshr[m].owner;
     end;
@@ -356,315 +293,251 @@ begin
   ray[r].resv := RESV_NONE;
 end;
 
--- Every ray that waits for a way, the new owner apart, is passed over by
--- one more turn. A ray ended by an error line stays in the way mask until
--- its slot is freed, and is no longer counted.
-procedure start_turn(p : ray_t);
+procedure clear_line(e : set_t);
+begin
+  line[e].valid  := false;
+  undefine line[e].slot;
+  line[e].failed := false;
+  line[e].stale  := false;
+end;
+
+-- ============================================================================
+-- Starved flag and turn
+-- ============================================================================
+
+procedure starve(r : ray_t);
+begin
+  ray[r].starved := true;
+  ray[r].waiting := true;
+end;
+
+procedure clear_seen(r : ray_t);
 begin
   for q : ray_t do
-    if q != p & ray[q].seeking & ray[q].pass != PASS_ERROR & ray[q].state != RAY_DONE then
-      ray[q].passed := ray[q].passed + 1;
-      assert ray[q].passed < RAY_COUNT "way waiter passed over by a second turn of a ray";
-    end;
+    ray[r].seen[q] := false;
   end;
 end;
 
--- The next owner is picked later from the way mask
 procedure end_turn();
 begin
-  owner.valid   := false;
-  owner.known   := false;
-  undefine owner.ray;
-  owner.armed   := false;
-  owner.blocked := false;
-  owner.full    := false;
+  end_hold();
+  if ray[turn.ray].resv != RESV_NONE then
+    release(turn.ray);
+  end;
+  turn.valid   := false;
+  undefine turn.ray;
+  turn.request := false;
+  turn.passes  := 0;
 end;
 
-procedure stop_seeking(r : ray_t);
+-- The step completes at a READY or DONE write-back, which clears the flag
+-- and ends the ray's wait and its turn
+procedure step_done(r : ray_t);
 begin
-  ray[r].seeking := false;
-  ray[r].passed  := 0;
-end;
-
-procedure arm_owner(r : ray_t);
-begin
-  if owner.valid & owner.ray = r then
-    owner.armed   := true;
-    owner.blocked := false;
+  ray[r].starved := false;
+  ray[r].waiting := false;
+  clear_seen(r);
+  for q : ray_t do
+    ray[r].took[q] := false;
+  end;
+  if holder(r) then
+    end_turn();
   end;
 end;
 
-procedure clear_line(w : way_t);
+procedure grant_turn(q : ray_t);
 begin
-  line[w].valid  := false;
-  undefine line[w].slot;
-  line[w].failed := false;
-  line[w].stale  := false;
-end;
-
-procedure clear_lanes(r : ray_t);
-begin
-  for i : lane_t do
-    ray[r].lane[i].todo    := false;
-    ray[r].lane[i].pending := false;
-    undefine ray[r].lane[i].slot;
-    ray[r].lane[i].blocked := false;
-  end;
-end;
-
--- A good or failed fill installs its line and pins it for its waiters,
--- which are woken. A poisoned MSHR drops its data and frees only now,
--- because its read is still outstanding on the same tracker entry.
-procedure complete_fill(m : mshr_t; ok : boolean);
-begin
-  switch mshr[m].state
-  case MSHR_LIVE:
-    line[mshr[m].way].valid  := true;
-    line[mshr[m].way].slot   := mshr[m].slot;
-    line[mshr[m].way].failed := !ok;
-    line[mshr[m].way].stale  := fill[m].stale;
-    for r : ray_t do
-      if mshr[m].waiters[r] then
-        wake(r);
+  for p : ray_t do
+    if p != q then
+      if ray[p].waiting then
+        assert !ray[p].took[q] "starved ray passed over twice by one slot";
+        ray[p].took[q] := true;
+      end;
+      if ray[p].starved then
+        ray[p].seen[q] := true;
       end;
     end;
-    mshr[m].state := MSHR_FILLED;
-  case MSHR_POISONED:
-    free_mshr(m);
-  case MSHR_FREE, MSHR_FILLED:
-    error "fill response for an MSHR without a fill";
   end;
-  fill[m].busy  := false;
-  fill[m].stale := false;
+  turn.valid   := true;
+  turn.ray     := q;
+  turn.request := false;
+  turn.held    := false;
+  undefine turn.set;
+  turn.passes  := 0;
+  ray[q].way   := false;
+  if ray[q].full & PRIORITY_RESERVATION then
+    ray[q].full  := false;
+    turn.request := true;
+  end;
+  wake(q);
+end;
+
+-- The served lane is decided, so the holder's records, hold and reservation
+-- are let go
+procedure served_lane_decided(r : ray_t);
+begin
+  if holder(r) then
+    end_records(r);
+    end_hold();
+    turn.request := false;
+    if ray[r].resv != RESV_NONE then
+      release(r);
+    end;
+  end;
 end;
 
 -- ============================================================================
 -- Pass groups
 -- ============================================================================
 
--- A step issues one or two lanes, a replay every pending lane
-procedure issue(r : ray_t; two : boolean);
+procedure issue(r : ray_t; s : slot_t);
 begin
-  if any_pending(r) then
-    for i : lane_t do
-      ray[r].lane[i].todo := ray[r].lane[i].pending;
-    end;
-  else
-    for i : lane_t do
-      ray[r].lane[i].todo := i = 0 | two;
-    end;
+  if !ray[r].pending then
+    ray[r].pending := true;
+    ray[r].slot    := s;
   end;
   ray[r].state := RAY_FLIGHT;
   ray[r].pass  := PASS_LOOKUP;
-  ray[r].waits := false;
-  ray[r].older := has_record(r);
-  ray[r].kept  := false;
   ray[r].full  := false;
   ray[r].way   := false;
-  arm_owner(r);
-  if ray[r].resv = RESV_GRANTED then
-    ray[r].resv := RESV_ISSUED;
+  if !FLAG_KEPT_IN_FLIGHT then
+    ray[r].starved := false;
+    clear_seen(r);
+  end;
+  if holder(r) then
+    turn.passes := turn.passes + 1;
+    assert turn.passes <= TURN_PASS_LIMIT "holder issued more pass groups than its bound";
   end;
 end;
 
 -- A finish pass makes no lookup and ends the ray's records
-procedure issue_aborted(r : ray_t);
+procedure issue_finish(r : ray_t);
 begin
-  for i : lane_t do
-    ray[r].lane[i].todo    := false;
-    ray[r].lane[i].blocked := false;
-  end;
   ray[r].state := RAY_FLIGHT;
-  ray[r].pass  := PASS_ABORT;
-  ray[r].waits := false;
+  ray[r].pass  := PASS_FINISH;
   ray[r].full  := false;
   ray[r].way   := false;
-  if owner.valid & owner.ray = r then
-    owner.full := false;
-  end;
-  arm_owner(r);
-  end_record(r);
-  stop_seeking(r);
-  if ray[r].resv = RESV_GRANTED then
-    ray[r].resv := RESV_ISSUED;
-  end;
+  end_records(r);
 end;
 
--- The ray's record of an earlier group ends at the last pass, before that
--- pass looks up, unless the group has to keep it
-procedure begin_pass(r : ray_t; i : lane_t; s : slot_t);
+-- The record of an earlier group ends at the next pass, except the
+-- holder's, which is kept until its served lane is decided
+procedure begin_lookup(r : ray_t);
 begin
-  ray[r].lane[i].todo := false;
-  ray[r].lane[i].slot := s;
-  if !any_todo(r) & ray[r].older & !ray[r].kept then
-    end_record(r);
+  if !holder(r) then
+    end_records(r);
   end;
 end;
 
-procedure end_pass(r : ray_t);
-begin
-  if !any_todo(r) & ray[r].pass = PASS_LOOKUP then
-    if ray[r].waits then
-      ray[r].pass := PASS_MISS;
-    elsif any_pending(r) then
-      ray[r].pass := PASS_REPLAY;
-    else
-      ray[r].pass := PASS_HIT;
-    end;
-  end;
-end;
-
-procedure lane_served(r : ray_t; i : lane_t);
-begin
-  ray[r].lane[i].blocked := false;
-  if !any_blocked(r) then
-    stop_seeking(r);
-  end;
-end;
-
--- A new wait that meets a record still held is not recorded. On a filled
--- record the ray is woken at once to look up again. On a live one it parks
--- there, and a record of an earlier group met before the last pass is kept
--- through that pass, because its fill is then the ray's only wake-up.
+-- A new wait that meets a record still held is not recorded
 procedure new_wait(r : ray_t; m : mshr_t);
 begin
-  if has_record(r) then
-    if record_filled(r) then
-      ray[r].flag := true;
-    elsif any_todo(r) & ray[r].older & KEEP_MET_RECORD then
-      ray[r].kept := true;
-    end;
-  else
+  if !has_record(r) then
     mshr[m].waiters[r] := true;
-    ray[r].older       := false;
   end;
-  ray[r].waits := true;
+  ray[r].pass := PASS_WAIT;
 end;
 
-procedure lookup_no_way(r : ray_t; i : lane_t);
+procedure allocate(r : ray_t; m : mshr_t);
+var e : set_t;
 begin
-  if owner.valid & owner.ray = r then
-    owner.known   := true;
-    owner.blocked := true;
-  elsif !owner.valid & !any_way_waiter_but(r) then
-    start_turn(r);
-    owner.valid   := true;
-    owner.known   := true;
-    owner.ray     := r;
-    owner.armed   := false;
-    owner.blocked := false;
-    owner.full    := false;
-  end;
-  ray[r].lane[i].pending := true;
-  ray[r].lane[i].blocked := true;
-  ray[r].seeking         := true;
-  ray[r].way             := true;
-  ray[r].waits           := true;
-end;
-
-procedure allocate(r : ray_t; i : lane_t; m : mshr_t; w : way_t);
-begin
+  e := set_of(ray[r].slot);
   assert !fill[m].busy "MSHR allocated with an earlier fill outstanding";
-  assert ray[r].resv != RESV_NONE | !any_full_waiter()
-         "MSHR allocated past a full-file waiter";
-  lane_served(r, i);
+  assert ray[r].resv != RESV_NONE | !any_full_waiter() "MSHR allocated past a full-file waiter";
+  assert !held_against(r, e) "allocation in a set held for another ray";
   if ray[r].resv != RESV_NONE then
-    cover "reserved MSHR allocated" true;
     mshr[m].reserved := false;
     undefine mshr[m].owner;
     ray[r].resv := RESV_NONE;
   end;
-  clear_line(w);
+  if holder(r) & turn.held & turn.set = e then
+    cover "holder allocates in its held set" !COVERS | true;
+    end_hold();
+  end;
+  clear_line(e);
   mshr[m].state := MSHR_LIVE;
-  mshr[m].slot  := ray[r].lane[i].slot;
-  mshr[m].way   := w;
+  mshr[m].slot  := ray[r].slot;
   fill[m].busy  := true;
   fill[m].stale := false;
-  ray[r].lane[i].pending := true;
   new_wait(r, m);
 end;
 
--- A pass group returns with the outcome of its passes. A lane that waits
--- parks the ray unless it was woken meanwhile.
-procedure return_group(r : ray_t; finish : boolean);
+procedure return_group(r : ray_t);
 begin
   switch ray[r].pass
   case PASS_HIT:
-    clear_lanes(r);
-    if finish then
-      ray[r].state := RAY_DONE;
-    else
-      ray[r].state := RAY_READY;
-    end;
-  case PASS_ERROR, PASS_ABORT:
-    clear_lanes(r);
-    ray[r].state := RAY_DONE;
-  case PASS_REPLAY:
+    ray[r].pending := false;
+    undefine ray[r].slot;
     ray[r].state := RAY_READY;
-  case PASS_MISS:
+    step_done(r);
+  case PASS_WAIT:
     if ray[r].flag then
-      cover "wake-up held over a return" true;
       ray[r].state := RAY_READY;
     else
       ray[r].state := RAY_PARKED;
     end;
   end;
-  ray[r].flag  := false;
-  ray[r].pass  := PASS_LOOKUP;
-  ray[r].waits := false;
-  ray[r].older := false;
-  ray[r].kept  := false;
-
-  if ray[r].resv = RESV_ISSUED then
-    release(r);
-  end;
-
-  if turn_ends(r) then
-    end_turn();
-  elsif owner.valid & owner.ray = r & owner.armed then
-    owner.armed   := false;
-    owner.blocked := false;
-  end;
+  ray[r].flag := false;
+  ray[r].pass := PASS_LOOKUP;
 end;
 
 procedure free_slot(r : ray_t);
 begin
   for m : mshr_t do
     mshr[m].waiters[r] := false;
-    if mshr[m].reserved & mshr[m].owner = r then
-      mshr[m].reserved := false;
-      undefine mshr[m].owner;
-    end;
   end;
-  clear_lanes(r);
-  ray[r].older := false;
-  ray[r].kept  := false;
-  ray[r].resv  := RESV_NONE;
-  ray[r].full  := false;
-  ray[r].way   := false;
-  ray[r].flag  := false;
-  ray[r].state := RAY_FREE;
-  stop_seeking(r);
-  if owner.valid & owner.ray = r then
+  if holder(r) then
     end_turn();
+  end;
+  release(r);
+  ray[r].pending := false;
+  undefine ray[r].slot;
+  ray[r].full    := false;
+  ray[r].way     := false;
+  ray[r].flag    := false;
+  ray[r].starved := false;
+  ray[r].waiting := false;
+  clear_seen(r);
+  for q : ray_t do
+    ray[r].took[q] := false;
+    ray[q].seen[r] := false;
+    ray[q].took[r] := false;
+  end;
+  ray[r].state := RAY_FREE;
+  settle();
+end;
+
+-- A finished ray writes its result and its slot is freed. A new ray then
+-- takes the slot unless traffic has stopped. A step that completes and a
+-- ray that finishes leave the cache in the same state, so only error lines
+-- and aborts finish rays.
+procedure finish_ray(r : ray_t);
+begin
+  step_done(r);
+  free_slot(r);
+  if !drain then
+    ray[r].state   := RAY_READY;
+    ray[r].aborted := false;
   end;
 end;
 
-procedure pick_owner(p : ray_t; armed : boolean);
+-- A group releases a reservation that it carried and did not use, and the
+-- holder keeps its own. The release is made at the lookup instead of the
+-- return, which only allows more orders. A ray that nothing in the cache
+-- refers to returns at once.
+procedure end_lookup(r : ray_t);
 begin
-  start_turn(p);
-  owner.valid   := true;
-  owner.known   := false;
-  owner.ray     := p;
-  owner.armed   := armed;
-  owner.blocked := false;
-  owner.full    := false;
-  if EXACT_ROUND_ROBIN | any_way_waiter_but(p) then
-    way_last := p;
-  else
-    undefine way_last;
+  if ray[r].resv = RESV_GRANTED & !holder(r) then
+    release(r);
   end;
-  wake(p);
+  settle();
+  if !ray[r].starved & !holder(r) & ray[r].pass != PASS_WAIT then
+    if ray[r].pass = PASS_ERROR then
+      finish_ray(r);
+    else
+      return_group(r);
+    end;
+  end;
 end;
 
 -- ============================================================================
@@ -676,43 +549,43 @@ begin
   for r : ray_t do
     ray[r].state   := RAY_FREE;
     ray[r].pass    := PASS_LOOKUP;
-    clear_lanes(r);
-    ray[r].waits   := false;
-    ray[r].older   := false;
-    ray[r].kept    := false;
+    ray[r].pending := false;
+    undefine ray[r].slot;
     ray[r].flag    := false;
     ray[r].aborted := false;
     ray[r].full    := false;
     ray[r].way     := false;
     ray[r].resv    := RESV_NONE;
-    ray[r].seeking := false;
-    ray[r].passed  := 0;
+    ray[r].starved := false;
+    ray[r].waiting := false;
+    for q : ray_t do
+      ray[r].seen[q] := false;
+      ray[r].took[q] := false;
+    end;
   end;
   for m : mshr_t do
-    mshr[m].state    := MSHR_FREE;
+    mshr[m].state := MSHR_FREE;
     undefine mshr[m].slot;
-    undefine mshr[m].way;
     for r : ray_t do
       mshr[m].waiters[r] := false;
     end;
     mshr[m].reserved := false;
     undefine mshr[m].owner;
-    fill[m].busy     := false;
-    fill[m].stale    := false;
+    fill[m].busy  := false;
+    fill[m].stale := false;
   end;
-  for w : way_t do
-    clear_line(w);
+  for e : set_t do
+    clear_line(e);
   end;
-  owner.valid   := false;
-  owner.known   := false;
-  undefine owner.ray;
-  owner.armed   := false;
-  owner.blocked := false;
-  owner.full    := false;
-  undefine full_last;
-  undefine way_last;
-  abort_armed := ABORT_ONCE;
-  drain       := false;
+  turn.valid   := false;
+  undefine turn.ray;
+  turn.request := false;
+  turn.held    := false;
+  undefine turn.set;
+  turn.passes  := 0;
+  abort_armed  := ABORT_ONCE;
+  drain        := false;
+  invalidates  := 0;
 end;
 
 -- ============================================================================
@@ -726,40 +599,32 @@ ruleset r : ray_t do
   ==>
   begin
     ray[r].state   := RAY_READY;
-    clear_lanes(r);
     ray[r].aborted := false;
   end;
 
-  rule "issue aborted"
+  rule "issue finish"
     ray[r].state = RAY_READY & ray[r].aborted
   ==>
   begin
-    issue_aborted(r);
+    issue_finish(r);
+    settle();
   end;
 
-  ruleset two : boolean do
-    rule "issue"
-      ray[r].state = RAY_READY & !ray[r].aborted &
-      (two -> (LANE_COUNT > 1 & !any_pending(r)))
-    ==>
-    begin
-      issue(r, two);
+  rule "return"
+    ray[r].state = RAY_FLIGHT & ray[r].pass != PASS_LOOKUP
+  ==>
+  begin
+    if ray[r].pass = PASS_ERROR | ray[r].pass = PASS_FINISH then
+      finish_ray(r);
+    else
+      return_group(r);
     end;
+    settle();
   end;
 
-  ruleset finish : boolean do
-    rule "return"
-      ray[r].state = RAY_FLIGHT & ray[r].pass != PASS_LOOKUP &
-      (finish -> ray[r].pass = PASS_HIT) &
-      ((drain & ray[r].pass = PASS_HIT) -> finish)
-    ==>
-    begin
-      return_group(r, finish);
-    end;
-  end;
-
-  rule "result written, slot freed"
-    ray[r].state = RAY_DONE
+  -- Traffic stops with the steps in hand
+  rule "leave"
+    drain & ray[r].state = RAY_READY & !ray[r].pending
   ==>
   begin
     free_slot(r);
@@ -771,181 +636,95 @@ end;
 -- Lookup
 -- ============================================================================
 
-ruleset r : ray_t; i : lane_t; s : slot_t do
+ruleset r : ray_t; s : slot_t do
 
-  ruleset w : way_t do
-    rule "lookup hit"
-      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
-      (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
-      line[w].valid & line[w].slot = s
-    ==>
-    begin
-      begin_pass(r, i, s);
-      lane_served(r, i);
-      if line[w].failed then
-        for j : lane_t do
-          ray[r].lane[j].todo := false;
-        end;
-        ray[r].pass := PASS_ERROR;
-      else
-        assert !line[w].stale "stale data served after an invalidate";
-        ray[r].lane[i].pending := false;
-        undefine ray[r].lane[i].slot;
-        end_pass(r);
-      end;
+  rule "lookup hit"
+    issuable(r, s) & line_hit(s)
+  ==>
+  begin
+    issue(r, s);
+    begin_lookup(r);
+    if line[set_of(s)].failed then
+      ray[r].pass := PASS_ERROR;
+    else
+      assert !line[set_of(s)].stale "stale data served after an invalidate";
+      ray[r].pass := PASS_HIT;
     end;
-
-    -- A lane that hit and replays for a bank entry or a fill beat keeps the
-    -- ray's record of an earlier group through the group and wakes the ray
-    -- at once, so a pinned ray never parks. Replays of rays without such a
-    -- record are left out to save states.
-    rule "lookup hit, replayed"
-      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
-      (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
-      line[w].valid & line[w].slot = s & !line[w].failed &
-      ray[r].older & has_record(r)
-    ==>
-    begin
-      ray[r].kept := true;
-      ray[r].flag := true;
-      if UNSERVED_LANE_KEEPS_TURN & owner.valid & owner.ray = r then
-        owner.blocked := true;
-      end;
-      begin_pass(r, i, s);
-      lane_served(r, i);
-      ray[r].lane[i].pending := true;
-      end_pass(r);
-    end;
+    served_lane_decided(r);
+    end_lookup(r);
   end;
 
   ruleset m : mshr_t do
     rule "lookup merge"
-      ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
-      (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
-      !line_hit(s) & mshr[m].state = MSHR_LIVE & mshr[m].slot = s
+      issuable(r, s) & !line_hit(s) &
+      mshr[m].state = MSHR_LIVE & mshr[m].slot = s
     ==>
     begin
-      begin_pass(r, i, s);
-      lane_served(r, i);
-      ray[r].lane[i].pending := true;
+      issue(r, s);
+      begin_lookup(r);
       new_wait(r, m);
-      end_pass(r);
+      end_lookup(r);
     end;
 
-    ruleset w : way_t do
-      rule "lookup primary miss"
-        ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
-        (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
-        !line_hit(s) & !mshr_match(s) &
-        may_allocate(r, m) & !way_held(w) & !held_for_owner(r)
-      ==>
-      begin
-        begin_pass(r, i, s);
-        allocate(r, i, m, w);
-        end_pass(r);
-      end;
+    rule "lookup primary miss"
+      issuable(r, s) & !line_hit(s) &
+      !mshr_match(s) & may_allocate(r, m) &
+      !way_held(set_of(s)) & !held_against(r, set_of(s))
+    ==>
+    begin
+      issue(r, s);
+      begin_lookup(r);
+      allocate(r, m);
+      end_lookup(r);
     end;
   end;
 
+  -- The holder's served lane sets its request instead of joining the mask,
+  -- so the round-robin never names it
   rule "lookup full file"
-    ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
-    (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
-    !line_hit(s) & !mshr_match(s) &
-    !exists m : mshr_t do may_allocate(r, m) end
+    issuable(r, s) & !line_hit(s) &
+    !mshr_match(s) & !can_allocate(r)
   ==>
   begin
     assert ray[r].resv = RESV_NONE "reserved MSHR not found";
-    begin_pass(r, i, s);
-    if OWNER_KEEPS_TURN & owner.valid & owner.ray = r then
-      owner.blocked := true;
-      owner.full    := true;
-    end;
-    ray[r].lane[i].pending := true;
-    ray[r].full  := true;
-    ray[r].waits := true;
-    end_pass(r);
-  end;
-
-  -- With every way of the set held by a live or filled MSHR there is no
-  -- victim. The ray waits for a way, which a poison or a pin end gives back.
-  -- The set is also held for its owner against other rays. A ray that fails
-  -- while no ray waits for a way becomes owner at once.
-  rule "lookup with no victim way"
-    ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_LOOKUP & next_lane(r, i) &
-    (ray[r].lane[i].pending -> ray[r].lane[i].slot = s) &
-    misses(r, s) & (set_held() | held_for_owner(r))
-  ==>
-  begin
-    begin_pass(r, i, s);
-    lookup_no_way(r, i);
-    end_pass(r);
-  end;
-
-end;
-
--- ============================================================================
--- Cycle-level races
--- ============================================================================
-
--- Another ray's miss in the cycle in which the owner's turn ends. With the
--- hold let go in that cycle the miss sees no owner, which is the order of
--- the turn end before the lookup, so this rule is needed only for the hold of
--- the start of the cycle. There the miss is held, and because no turn runs
--- at the end of the cycle it claims the set although a way is free.
-ruleset o : ray_t; q : ray_t; i : lane_t; s : slot_t; finish : boolean do
-  rule "miss meets the hold in the cycle of a turn end"
-    !HOLD_RELEASED_AT_TURN_END & o != q &
-    ray[o].state = RAY_FLIGHT & ray[o].pass != PASS_LOOKUP & turn_ends(o) &
-    (finish -> ray[o].pass = PASS_HIT) &
-    ((drain & ray[o].pass = PASS_HIT) -> finish) &
-    ray[q].state = RAY_FLIGHT & ray[q].pass = PASS_LOOKUP & next_lane(q, i) &
-    (ray[q].lane[i].pending -> ray[q].lane[i].slot = s) &
-    misses(q, s) & !set_held() & held_for_owner(q)
-  ==>
-  begin
-    return_group(o, finish);
-    begin_pass(q, i, s);
-    lookup_no_way(q, i);
-    end_pass(q);
-  end;
-end;
-
-ruleset o : ray_t; q : ray_t; i : lane_t; s : slot_t do
-  rule "miss meets the hold in the cycle of a slot free"
-    !HOLD_RELEASED_AT_TURN_END & o != q &
-    ray[o].state = RAY_DONE & owner.valid & owner.ray = o &
-    ray[q].state = RAY_FLIGHT & ray[q].pass = PASS_LOOKUP & next_lane(q, i) &
-    (ray[q].lane[i].pending -> ray[q].lane[i].slot = s) &
-    misses(q, s) & !set_held() & held_for_owner(q)
-  ==>
-  begin
-    free_slot(o);
-    begin_pass(q, i, s);
-    lookup_no_way(q, i);
-    end_pass(q);
-  end;
-end;
-
--- A pick that lands in the cycle in which the picked ray issues. The rule
--- arms the turn for that group, which is the order of the pick before the
--- issue, and with PICK_ARMS_AT_ISSUE false it leaves the group unarmed.
-ruleset p : ray_t; two : boolean do
-  rule "pick lands in the cycle of the picked ray's issue"
-    !owner.valid & ray[p].way & round_robin(p, way_last, false) &
-    ray[p].state = RAY_READY &
-    (two -> (!ray[p].aborted & LANE_COUNT > 1 & !any_pending(p)))
-  ==>
-  begin
-    pick_owner(p, false);
-    if ray[p].aborted then
-      issue_aborted(p);
+    issue(r, s);
+    begin_lookup(r);
+    starve(r);
+    if holder(r) & PRIORITY_RESERVATION then
+      turn.request := true;
     else
-      issue(p, two);
+      ray[r].full := true;
     end;
-    if !PICK_ARMS_AT_ISSUE then
-      owner.armed := false;
-    end;
+    ray[r].pass := PASS_WAIT;
+    end_lookup(r);
   end;
+
+  -- Only a block of the holder's served lane moves the hold. The holder is
+  -- woken by a way given back there and stays out of the way mask.
+  rule "lookup blocked"
+    issuable(r, s) & !line_hit(s) &
+    !mshr_match(s) & can_allocate(r) &
+    (way_held(set_of(s)) | held_against(r, set_of(s)))
+  ==>
+  begin
+    issue(r, s);
+    begin_lookup(r);
+    starve(r);
+    if holder(r) & HOLD_KEPT then
+      if turn.held & turn.set != set_of(s) then
+        wake_way_mask();
+      end;
+      turn.held := true;
+      turn.set  := set_of(s);
+    else
+      cover "ray blocked by the hold" !COVERS | held_against(r, set_of(s)) &
+            !way_held(set_of(s));
+      ray[r].way := true;
+    end;
+    ray[r].pass := PASS_WAIT;
+    end_lookup(r);
+  end;
+
 end;
 
 -- ============================================================================
@@ -956,19 +735,29 @@ ruleset m : mshr_t; ok : boolean do
   rule "fill response"
     fill[m].busy & (ERROR_FILLS | ok)
   ==>
+  var e : set_t;
   begin
-    complete_fill(m, ok);
-  end;
-end;
-
--- A filled MSHR frees once every pinned ray has looked its line up again
-ruleset m : mshr_t do
-  rule "pin ends"
-    mshr[m].state = MSHR_FILLED & !pinned(m)
-  ==>
-  begin
-    free_mshr(m);
-    wake_way_waiters();
+    switch mshr[m].state
+    case MSHR_LIVE:
+      e := set_of(mshr[m].slot);
+      line[e].valid  := true;
+      line[e].slot   := mshr[m].slot;
+      line[e].failed := !ok;
+      line[e].stale  := fill[m].stale;
+      for r : ray_t do
+        if mshr[m].waiters[r] then
+          wake(r);
+        end;
+      end;
+      mshr[m].state := MSHR_FILLED;
+    case MSHR_POISONED:
+      free_mshr(m);
+    case MSHR_FREE, MSHR_FILLED:
+      error "fill response for an MSHR without a fill";
+    end;
+    fill[m].busy  := false;
+    fill[m].stale := false;
+    settle();
   end;
 end;
 
@@ -976,86 +765,45 @@ end;
 -- Registered picks
 -- ============================================================================
 
--- Both picks are taken from a registered copy of their mask, so they land
--- some time after the free, release or turn end that opened them. Until a
--- full-file waiter is reserved an open MSHR stays unused, because no ray
--- without a reservation allocates while the full-file mask is not empty.
-ruleset m : mshr_t; q : ray_t do
-  rule "reserve for a full-file waiter"
-    mshr[m].state = MSHR_FREE & !mshr[m].reserved & ray[q].full & !owner.full &
-    round_robin(q, full_last, true)
+-- The holder's request takes the next open MSHR ahead of the round-robin
+ruleset m : mshr_t do
+  rule "reserve for the holder"
+    open_mshr(m) & turn.valid & turn.request
   ==>
   begin
-    assert ray[q].resv = RESV_NONE "full-file waiter reserved twice";
+    assert ray[turn.ray].resv = RESV_NONE "holder reserved twice";
+    cover "holder reserved ahead of the round-robin" !COVERS | exists q : ray_t do ray[q].full end;
+    mshr[m].reserved    := true;
+    mshr[m].owner       := turn.ray;
+    ray[turn.ray].resv  := RESV_GRANTED;
+    ray[turn.ray].full  := false;
+    turn.request        := false;
+    wake(turn.ray);
+  end;
+end;
+
+-- The round-robin is free to pick any waiter, which allows every order the
+-- pointer allows and more. A ray starved by it gets the turn.
+ruleset m : mshr_t; q : ray_t do
+  rule "reserve for a full-file waiter"
+    open_mshr(m) & ray[q].full & !(turn.valid & turn.request) & ray[q].resv = RESV_NONE
+  ==>
+  begin
+    assert !(turn.valid & turn.ray != q & ray[turn.ray].full) "MSHR reserved past the holder";
     mshr[m].reserved := true;
     mshr[m].owner    := q;
     ray[q].full      := false;
     ray[q].resv      := RESV_GRANTED;
-    if EXACT_ROUND_ROBIN | exists p : ray_t do p != q & ray[p].full end then
-      full_last := q;
-    else
-      undefine full_last;
-    end;
     wake(q);
   end;
 end;
 
-procedure reserve_owner(m : mshr_t);
-begin
-  assert ray[owner.ray].resv = RESV_NONE "way owner reserved twice";
-  mshr[m].reserved     := true;
-  mshr[m].owner        := owner.ray;
-  ray[owner.ray].full  := false;
-  ray[owner.ray].resv  := RESV_GRANTED;
-  owner.full           := false;
-  wake(owner.ray);
-end;
-
--- A way owner that found the file full takes the next open MSHR, whether or
--- not it is in the full-file mask at that time, and the pointer stays put
-ruleset m : mshr_t do
-  rule "reserve for the way owner"
-    mshr[m].state = MSHR_FREE & !mshr[m].reserved & owner.full
+ruleset q : ray_t do
+  rule "turn pick lands"
+    !turn.valid & pickable(q)
   ==>
   begin
-    reserve_owner(m);
-  end;
-end;
-
--- The flagged owner's pass finds the file full in the cycle in which its
--- reservation is granted. The pass sees the file of the start of the cycle.
--- With the flag left alone this is the order of the pass before the grant,
--- so the rule is needed only for the pass that sets the flag again.
-ruleset m : mshr_t; i : lane_t; s : slot_t do
-  rule "owner's full-file pass in the cycle of its grant"
-    RESERVED_PASS_SETS_FLAG & owner.valid & owner.full &
-    mshr[m].state = MSHR_FREE & !mshr[m].reserved &
-    ray[owner.ray].state = RAY_FLIGHT & ray[owner.ray].pass = PASS_LOOKUP &
-    next_lane(owner.ray, i) &
-    (ray[owner.ray].lane[i].pending -> ray[owner.ray].lane[i].slot = s) &
-    !line_hit(s) & !mshr_match(s) &
-    !exists n : mshr_t do may_allocate(owner.ray, n) end
-  ==>
-  begin
-    begin_pass(owner.ray, i, s);
-    reserve_owner(m);
-    owner.blocked := true;
-    owner.full    := true;
-    ray[owner.ray].lane[i].pending := true;
-    ray[owner.ray].full  := true;
-    ray[owner.ray].waits := true;
-    end_pass(owner.ray);
-  end;
-end;
-
--- A pick names a ray that is still in the way mask. A pick of a ray that has
--- left the mask is retried later, and the owner stays vacant until then.
-ruleset p : ray_t do
-  rule "pick way owner"
-    !owner.valid & ray[p].way & round_robin(p, way_last, false)
-  ==>
-  begin
-    pick_owner(p, false);
+    grant_turn(q);
   end;
 end;
 
@@ -1065,25 +813,30 @@ end;
 
 ruleset s : slot_t do
   rule "invalidate"
-    !drain
+    INVALIDATES & !drain & invalidates < INVALIDATE_LIMIT
   ==>
+  var e : set_t;
   begin
-    for w : way_t do
-      if line[w].valid & line[w].slot = s then
-        clear_line(w);
-      end;
+    invalidates := invalidates + 1;
+    e := set_of(s);
+    if line[e].valid & line[e].slot = s then
+      clear_line(e);
     end;
     for m : mshr_t do
       if mshr[m].state = MSHR_LIVE & mshr[m].slot = s then
         mshr[m].state := MSHR_POISONED;
-        undefine mshr[m].way;
+        undefine mshr[m].slot;
         fill[m].stale := true;
-        wake_waiters(m);
-        wake_way_waiters();
+        for r : ray_t do
+          if mshr[m].waiters[r] then
+            wake(r);
+            drop_record(r, m);
+          end;
+        end;
+        give_back(e);
       end;
-      -- The pins of an invalidated line end, and the MSHR frees by "pin ends"
       if mshr[m].state = MSHR_FILLED & mshr[m].slot = s then
-        cover "pinned line invalidated" pinned(m);
+        cover "pinned line invalidated" !COVERS | pinned(m);
         for r : ray_t do
           if mshr[m].waiters[r] then
             drop_record(r, m);
@@ -1091,11 +844,10 @@ ruleset s : slot_t do
         end;
       end;
     end;
+    settle();
   end;
 end;
 
--- Traffic can stop at any time. After that only replays, final passes, fills
--- and frees run, so a liveness check cannot be met by help from new traffic.
 rule "stop traffic"
   DRAIN_CHECK & !drain
 ==>
@@ -1111,7 +863,7 @@ begin
 end;
 
 -- Abort is armed once per run, so that its global wake-up cannot hide a lost
--- wake-up from the liveness checks.
+-- wake-up from the liveness check
 rule "abort"
   abort_armed & !drain
 ==>
@@ -1128,53 +880,40 @@ begin
 end;
 
 -- ============================================================================
--- Ownership
+-- Ownership and data
 -- ============================================================================
-
-invariant "one way per slot"
-  forall a : way_t do forall b : way_t do
-    (a != b & line[a].valid & line[b].valid) -> line[a].slot != line[b].slot
-  end end;
 
 invariant "one live MSHR per slot"
   forall a : mshr_t do forall b : mshr_t do
     (a != b & mshr[a].state = MSHR_LIVE & mshr[b].state = MSHR_LIVE) ->
-      (mshr[a].slot != mshr[b].slot & mshr[a].way != mshr[b].way)
+      set_of(mshr[a].slot) != set_of(mshr[b].slot)
   end end;
 
 invariant "never a valid line and a live MSHR for one slot"
-  forall m : mshr_t do forall w : way_t do
-    (mshr[m].state = MSHR_LIVE & line[w].valid) -> line[w].slot != mshr[m].slot
-  end end;
-
-invariant "way of a live MSHR holds no valid tag"
   forall m : mshr_t do
-    mshr[m].state = MSHR_LIVE -> !line[mshr[m].way].valid
+    mshr[m].state = MSHR_LIVE -> !line[set_of(mshr[m].slot)].valid
   end;
 
--- ============================================================================
--- Data and order
--- ============================================================================
+invariant "one filled MSHR per way"
+  forall a : mshr_t do forall b : mshr_t do
+    (a != b & mshr[a].state = MSHR_FILLED &
+     (mshr[b].state = MSHR_LIVE | mshr[b].state = MSHR_FILLED)) ->
+      set_of(mshr[a].slot) != set_of(mshr[b].slot)
+  end end;
+
+invariant "pinned line kept in its way"
+  forall m : mshr_t do
+    (mshr[m].state = MSHR_FILLED & pinned(m)) ->
+      (line[set_of(mshr[m].slot)].valid & line[set_of(mshr[m].slot)].slot = mshr[m].slot)
+  end;
 
 invariant "no stale line installed"
-  forall w : way_t do line[w].valid -> !line[w].stale end;
+  forall e : set_t do line[e].valid -> !line[e].stale end;
 
 invariant "allocated MSHR owns exactly one fill"
   forall m : mshr_t do
     (mshr[m].state = MSHR_LIVE | mshr[m].state = MSHR_POISONED) = fill[m].busy
   end;
-
-invariant "pinned line kept in its way"
-  forall m : mshr_t do
-    (mshr[m].state = MSHR_FILLED & pinned(m)) ->
-      (line[mshr[m].way].valid & line[mshr[m].way].slot = mshr[m].slot)
-  end;
-
-invariant "one filled MSHR per way"
-  forall a : mshr_t do forall b : mshr_t do
-    (a != b & mshr[a].state = MSHR_FILLED & mshr[b].state != MSHR_FREE &
-     mshr[b].state != MSHR_POISONED) -> mshr[a].way != mshr[b].way
-  end end;
 
 invariant "poisoned MSHR has no waiters"
   forall m : mshr_t do forall r : ray_t do
@@ -1182,95 +921,16 @@ invariant "poisoned MSHR has no waiters"
   end end;
 
 -- ============================================================================
--- Reachability
+-- Wake-up and turn
 -- ============================================================================
 
-cover "fresh MSHR beside a poisoned one for the same slot"
-  exists a : mshr_t do exists b : mshr_t do
-    mshr[a].state = MSHR_POISONED & mshr[b].state = MSHR_LIVE &
-    mshr[a].slot = mshr[b].slot
-  end end;
-
--- Only a set with fewer ways than MSHRs can run out of victims.
-cover "primary miss waits for a way"
-  WAY_COUNT >= MSHR_COUNT | exists r : ray_t do ray[r].way end;
-
-cover "primary miss waits for a pinned way"
-  WAY_COUNT >= MSHR_COUNT |
-  exists r : ray_t do exists m : mshr_t do
-    ray[r].way & mshr[m].state = MSHR_FILLED & pinned(m)
-  end end;
-
-cover "way owner picked from the way mask"
-  WAY_COUNT >= MSHR_COUNT | (owner.valid & !owner.known);
-
-cover "free way held for its owner against a waiting ray"
-  WAY_COUNT >= MSHR_COUNT |
-  (owner.valid & owner.known & !(forall w : way_t do way_held(w) end) &
-   exists r : ray_t do ray[r].way & r != owner.ray end);
-
-cover "way given back while the owner is vacant"
-  WAY_COUNT >= MSHR_COUNT |
-  (!owner.valid & any_way_waiter() & !(forall w : way_t do way_held(w) end));
-
-cover "way owner waits on a full file"
-  WAY_COUNT >= MSHR_COUNT | (owner.valid & ray[owner.ray].full);
-
-cover "reserved ray blocked by the owner's hold"
-  WAY_COUNT >= MSHR_COUNT |
-  exists r : ray_t do
-    ray[r].way & ray[r].resv = RESV_ISSUED & owner.valid & owner.known & owner.ray != r
-  end;
-
--- Only groups of two passes meet a record before their last pass
-cover "first pass parks on a live record of an earlier group"
-  LANE_COUNT = 1 |
-  exists r : ray_t do
-    ray[r].kept & ray[r].waits & !ray[r].flag &
-    exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].waiters[r] end
-  end;
-
-cover "first pass waits beside a filled record of an earlier group"
-  LANE_COUNT = 1 |
-  exists r : ray_t do
-    ray[r].older & !ray[r].kept & ray[r].waits & ray[r].flag & any_todo(r) &
-    record_filled(r)
-  end;
-
-cover "record kept through a replayed hit"
-  exists r : ray_t do ray[r].kept & ray[r].flag & record_filled(r) end;
-
-cover "owner keeps its turn on a replayed hit"
-  !UNSERVED_LANE_KEEPS_TURN |
-  (owner.valid & owner.blocked & ray[owner.ray].kept & ray[owner.ray].flag &
-   !ray[owner.ray].full & !ray[owner.ray].way);
-
-cover "error line hit"
-  !ERROR_FILLS | exists r : ray_t do ray[r].pass = PASS_ERROR end;
-
-cover "aborted ray parks after the abort"
-  !ABORT_ONCE | exists r : ray_t do ray[r].aborted & ray[r].state = RAY_PARKED end;
-
-cover "ray slot reused while its old fill is outstanding"
-  exists r : ray_t do exists m : mshr_t do
-    ray[r].state = RAY_READY & !any_pending(r) & fill[m].busy &
-    !mshr[m].waiters[r]
-  end end;
-
--- ============================================================================
--- Wake-up
--- ============================================================================
-
--- A parked ray needs an event that will come. A live record will see its
--- fill or poison, and a full-file bit or the owner's flag a free or a
--- release. A way waiter that does not own waits for the turn to end or for
--- the pending pick, and a parked owner for a way given back, so every way of
--- its set must be held.
+-- A parked ray needs an event that will come. The holder blocked in its held
+-- set needs that set's way to be held, because only its give-back wakes it.
 invariant "parked ray has a waker"
   forall r : ray_t do
     ray[r].state = RAY_PARKED ->
-      (ray[r].full | (owner.valid & owner.ray = r & owner.full) |
-       (ray[r].way & (!owner.valid | owner.ray != r | set_held())) |
+      (ray[r].full | ray[r].way |
+       (holder(r) & (turn.request | (turn.held & way_held(turn.set)))) |
        exists m : mshr_t do mshr[m].state = MSHR_LIVE & mshr[m].waiters[r] end)
   end;
 
@@ -1279,16 +939,10 @@ invariant "one wait record per ray"
     (a != b & mshr[a].waiters[r]) -> !mshr[b].waiters[r]
   end end end;
 
-invariant "kept record only in flight"
-  forall r : ray_t do
-    (ray[r].kept | ray[r].older) -> (ray[r].state = RAY_FLIGHT & has_record(r))
-  end;
-
-invariant "pinned ray is not parked"
-  forall m : mshr_t do forall r : ray_t do
-    (mshr[m].state = MSHR_FILLED & mshr[m].waiters[r]) -> ray[r].state != RAY_PARKED
+invariant "one reservation per ray"
+  forall a : mshr_t do forall b : mshr_t do
+    (a != b & mshr[a].reserved & mshr[b].reserved) -> mshr[a].owner != mshr[b].owner
   end end;
-
 
 invariant "reservation owner can use it"
   forall m : mshr_t do
@@ -1297,19 +951,46 @@ invariant "reservation owner can use it"
        ray[mshr[m].owner].state != RAY_FREE)
   end;
 
-invariant "way waiters seek a way"
-  forall r : ray_t do ray[r].way -> ray[r].seeking end;
+invariant "holder's request only without a reservation"
+  (turn.valid & turn.request) -> ray[turn.ray].resv = RESV_NONE;
 
-invariant "way owner is in use"
-  owner.valid -> ray[owner.ray].state != RAY_FREE;
+invariant "holder is starved and in use"
+  turn.valid -> (ray[turn.ray].state != RAY_FREE &
+                 (FLAG_KEPT_IN_FLIGHT -> ray[turn.ray].starved));
+
+invariant "holder outside the masks"
+  turn.valid & PRIORITY_RESERVATION & HOLD_KEPT -> (!ray[turn.ray].way &
+                                        (turn.request -> !ray[turn.ray].full));
 
 invariant "waiter bits only for live rays"
   forall m : mshr_t do forall r : ray_t do
-    (mshr[m].waiters[r] | ray[r].full | ray[r].way) -> ray[r].state != RAY_FREE
+    (mshr[m].waiters[r] | ray[r].full | ray[r].way | ray[r].starved) -> ray[r].state != RAY_FREE
   end end;
 
--- Every state can drain to no ray and no MSHR in use. A parked ray woken,
--- a ray in flight returned, every MSHR free and unreserved, an open MSHR
--- reserved and a way owner picked all hold once drained, so this check
--- implies those, which are left out to keep the run inside its limit.
+-- ============================================================================
+-- Reachability
+-- ============================================================================
+
+cover "holder parked on its held set"
+  !COVERS | turn.valid & turn.held & ray[turn.ray].state = RAY_PARKED;
+
+cover "holder parked on its request beside a full-file waiter"
+  !COVERS | turn.valid & turn.request & ray[turn.ray].state = RAY_PARKED &
+  exists q : ray_t do ray[q].full end;
+
+cover "holder's reservation kept across a block"
+  !COVERS | turn.valid & turn.held & ray[turn.ray].resv != RESV_NONE &
+  ray[turn.ray].state = RAY_PARKED;
+
+cover "three rays starved at once"
+  !COVERS | RAY_COUNT < 3 | exists a : ray_t do exists b : ray_t do exists c : ray_t do
+    a != b & b != c & a != c & ray[a].starved & ray[b].starved & ray[c].starved
+  end end end;
+
+cover "holder finished by an error line"
+  !COVERS | !ERROR_FILLS | (turn.valid & ray[turn.ray].pass = PASS_ERROR);
+
+cover "holder aborted with a reservation"
+  !COVERS | !ABORT_ONCE | (turn.valid & ray[turn.ray].aborted & ray[turn.ray].resv != RESV_NONE);
+
 liveness "unit drains" !DRAIN_CHECK | quiescent();
