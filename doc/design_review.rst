@@ -114,7 +114,8 @@ The following table gives the findings.
 =========================
 
 The Murphi models of the brick cache protocol found five faults in the rules
-of the plan. Each is described with its trace in the protocol models
+of the plan, and two in the first text of the priority turn (T1 and T2).
+Each of C1 to C5 is described with its trace in the protocol models
 document, section 6, and is fixed by the rule named there.
 
 The following table gives the findings.
@@ -161,6 +162,25 @@ The following table gives the findings.
      - High
      - The reservation is picked after that cycle's joins
      - ``make model``, ``proto_c5``
+   * - T1
+     - The holder of the turn, blocked in its held set, stays in the way
+       mask, so every way given back in another set wakes it and it
+       issues passes that cannot allocate, without a bound on their number
+     - Low
+     - The holder does not join the way mask and is woken only by a way
+       given back in its held set (design document, section 7.5)
+     - ``make model`` (``protocol-two-ray``, "holder outside the masks").
+       To be covered by ``turn_held_wake``
+   * - T2
+     - A ray that takes the turn while it waits in the full-file mask has
+       no request until its next pass meets the full file again, so an
+       MSHR freed before that goes to the round-robin, which can name
+       another ray
+     - Low
+     - The ray's full-file bit becomes the holder's request when the turn
+       lands (design document, section 7.5)
+     - ``make model`` (``protocol-no-priority`` fails without the
+       request). To be covered by ``turn_full_file``
 
 3 Second plan review
 ====================
@@ -450,7 +470,7 @@ the findings.
        allocates there, so no other ray can take either from it. The
        bound is given in section 5.4 of the interface specification
      - To be covered by ``turn_full_file``, ``make model``
-       (``protocol-two-set``)
+       (``protocol-no-priority``, ``protocol-two-ray``)
    * - C5
      - A turn that ends one cycle after the picked waiter issued picks
        nobody, and a way given back in the next cycle wakes the whole way
@@ -594,7 +614,7 @@ The following table gives the faults found.
        served ahead of every other full-file waiter, whether or not the
        holder is in the mask
      - To be covered by ``turn_in_flight``, ``make model``
-       (``protocol-two-set``)
+       (``protocol-old-flag``, ``protocol-two-ray``)
    * - G2
      - A turn ends when a group of the owner returns without finding its
        set held. An owner whose indirection line was evicted while it was
@@ -606,19 +626,20 @@ The following table gives the faults found.
        lane is decided, so its indirection line stays pinned while its
        brick lane waits, and the turn ends only at the holder's READY or
        DONE write-back or its slot free, never at a group's return
-     - To be covered by ``turn_ind_evict``, ``make model``
-       (``protocol-two-set``)
+     - To be covered by ``turn_ind_evict``. The message model has
+       one cache (protocol models document, section 2)
    * - G3
      - No model or proof reaches an owner that meets a full MSHR file. In
        the formal build, a set with every way held fills both MSHRs, and
        the message model has one set, so the changed rule of C4 could not
        be checked
      - Low
-     - The message model has two sets of one way, two MSHRs and four ray
-       slots, with error fills and an abort, so a served lane can meet a
-       full file and a held set in one run (protocol models document,
-       section 2)
-     - ``make model`` (``protocol-two-set``)
+     - The message model has two sets of one way and two MSHRs, with
+       error fills and an abort, so a served lane can meet a full file and
+       a held set in one run. Four ray slots are searched to depth 12 and
+       two to the end (protocol models document, section 2)
+     - ``make model`` (``protocol-four-ray`` to depth 12,
+       ``protocol-two-ray``)
    * - G4
      - With two box floors in the blend, R = 4.0, Q = 1/16, margins of 0.5
        and a first position between two abutting boxes with both bounds
@@ -747,7 +768,7 @@ The following table gives the faults found.
        until its served lane allocates it or is decided. A ray therefore
        holds at most one reservation
      - To be covered by ``turn_one_reservation``, ``make model``
-       (``protocol-two-set``)
+       (``protocol-two-ray``)
    * - O2
      - The owner's indirection line is not pinned while it waits flagged, so
        another ray can take its way, the owner's reservation is spent on
@@ -756,8 +777,8 @@ The following table gives the faults found.
      - The holder's indirection record is kept until its served lane is
        decided, so the reservation serves the brick miss behind a pinned
        entry (design document, section 7.5)
-     - To be covered by ``turn_ind_evict``, ``make model``
-       (``protocol-two-set``)
+     - To be covered by ``turn_ind_evict``. The message model has
+       one cache (protocol models document, section 2)
    * - O3
      - The owner, flagged on a full file, is finished with MEM_ERROR by an
        error line of another candidate, without a finish pass, so its flag,
