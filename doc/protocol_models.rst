@@ -50,9 +50,11 @@ ray has seen take a turn since its own flag was set, which every order of
 the design's slot pointer meets.
 
 Three parts of the rule are taken out, one at a time, in runs that must
-fail: the flag kept through issues (``FLAG_KEPT_IN_FLIGHT``), the hold kept
-across the holder's groups (``HOLD_KEPT``) and the holder's request ahead of
-the round-robin (``PRIORITY_RESERVATION``).
+fail: the flag kept through issues (``FLAG_KEPT_IN_FLIGHT``), the hold on
+the holder's set (``HOLD_KEPT``), without which the holder waits in the way
+mask like any other ray, and the holder's request ahead of the round-robin
+(``PRIORITY_RESERVATION``). The run without the hold has five slots, so that
+a third brick of set 0 lets another ray take the way again.
 
 1.2 Pipeline model
 ------------------
@@ -119,9 +121,9 @@ counterexample.
    * - chf_cache_protocol, loose hold
      - 2
      - 2
-     - 3
+     - 5
      - 2 x 1
-     - hold let go at the holder's issue
+     - no hold, holder in the way mask
    * - chf_cache_protocol, no priority
      - 2
      - 2
