@@ -32,7 +32,7 @@ module fv_mshr
     input logic                                  hold_valid_i,
     input logic                                  hold_ind_i,
     input logic        [ SET_W-1:0]              hold_set_i,
-    input logic        [ RAY_W-1:0]              hold_owner_i,
+    input logic        [ RAY_W-1:0]              hold_ray_i,
     input logic                                  arm_i,
     input logic        [ RAY_W-1:0]              arm_ray_i,
     input logic                                  end_i,
@@ -74,6 +74,7 @@ module fv_mshr
   // ==========================================================================
 
   logic [         MSHRS-1:0]              reserve_open;
+  logic                                   check_reserved;
   logic [         MSHRS-1:0]              live;
   logic [         MSHRS-1:0]              filled;
   logic [         MSHRS-1:0]              active;
@@ -116,7 +117,7 @@ module fv_mshr
       .hold_valid_i       (hold_valid_i),
       .hold_ind_i         (hold_ind_i),
       .hold_set_i         (hold_set_i),
-      .hold_owner_i       (hold_owner_i),
+      .hold_ray_i         (hold_ray_i),
       .grant_o            (),
       .full_o             (),
       .blocked_o          (),
@@ -133,6 +134,8 @@ module fv_mshr
       .reserve_i          (reserve_i),
       .reserve_ray_i      (reserve_ray_i),
       .reserve_open_o     (reserve_open[0]),
+      .check_ray_i        (reserve_ray_i),
+      .check_reserved_o   (check_reserved),
       .slot_free_valid_i  (slot_free_valid_i),
       .slot_free_i        (slot_free_i),
       .brick_free_i       (brick_free_i),
@@ -197,11 +200,11 @@ module fv_mshr
       assume (!brick_fill_i || (brick_free_i && !poisoned[brick_free_index_i]));
       assume (!ind_fill_i || (ind_free_i && !poisoned[ind_free_index_i]));
       assume (!(brick_free_i && ind_free_i && brick_free_index_i == ind_free_index_i));
-      assume (!reserve_i || (reserve_open[0] && full_waiting_i && !ray_reserved));
+      assume (!reserve_i || (reserve_open[0] && full_waiting_i && !check_reserved));
     end
   end
 
   logic unused;
-  assign unused = ^{filled};
+  assign unused = ^{filled, ray_reserved};
 
 endmodule

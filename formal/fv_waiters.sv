@@ -21,6 +21,7 @@ module fv_waiters
     input logic [       1:0][MSHRS-1:0] merge_target_i,
     input logic [       1:0]            direct_i,
     input logic                         issue_i,
+    input logic                         step_i,
     input logic                         finish_i,
     input logic [       1:0]            join_i,
     input logic [ MSHRS-1:0]            poison_i,
@@ -31,9 +32,11 @@ module fv_waiters
     input logic                         brick_first_i,
     input logic                         brick_last_i,
     input logic                         brick_replay_i,
+    input logic                         brick_decided_i,
     input logic [       1:0]            block_i,
     input logic [       1:0][SET_W-1:0] block_set_i,
     input logic                         reserve_i,
+    input logic [  RAYS-1:0]            unreserve_i,
     input logic                         slot_free_valid_i,
     input logic [ RAY_W-1:0]            slot_free_i,
     input logic                         ray_done_valid_i,
@@ -106,12 +109,14 @@ module fv_waiters
   // ==========================================================================
 
   logic             pick_valid;
+  logic [RAY_W-1:0] pick;
+  logic [ RAYS-1:0] reserved_q;
   logic [MSHRS-1:0] pinned;
   logic [ RAYS-1:0] waiting;
   logic             hold_valid;
   logic             hold_ind;
   logic [SET_W-1:0] hold_set;
-  logic [RAY_W-1:0] hold_owner;
+  logic [RAY_W-1:0] hold_ray;
 
   chf_bcache_waiters #(
       .CFG(CFG)
@@ -125,6 +130,7 @@ module fv_waiters
       .merge_target_i   (merge_target_i),
       .direct_i         (direct_i),
       .issue_i          (issue_i),
+      .step_i           (step_i),
       .finish_i         (finish_i),
       .join_i           (join_i),
       .poison_i         (poison_i),
@@ -136,27 +142,47 @@ module fv_waiters
       .brick_first_i    (brick_first_i),
       .brick_last_i     (brick_last_i),
       .brick_replay_i   (brick_replay_i),
+      .brick_decided_i  (brick_decided_i),
       .look_ind_i       (issue_i),
       .block_i          (block_i),
       .block_set_i      (block_set_i),
       .way_free_i       (way_free),
       .reserve_i        (reserve_i),
+      .pick_reserved_i  (reserved_q[pick]),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i),
       .ray_done_valid_i (ray_done_valid_i),
       .ray_done_i       (ray_done_i),
       .full_waiting_o   (),
       .pick_valid_o     (pick_valid),
-      .pick_o           (),
+      .pick_o           (pick),
       .pinned_o         (pinned),
       .waiting_o        (waiting),
       .hold_valid_o     (hold_valid),
       .hold_ind_o       (hold_ind),
       .hold_set_o       (hold_set),
-      .hold_owner_o     (hold_owner),
+      .wait_lanes_o     (),
+      .hold_ray_o       (hold_ray),
+      .turn_valid_o     (),
+      .turn_count_o     (),
       .wake_valid_o     (),
       .wake_mask_o      ()
   );
+
+  // ==========================================================================
+  // Reservations
+  // ==========================================================================
+
+  // A reservation is held from its grant until its ray's group uses or
+  // releases it, or the slot is freed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= (reserved_q & ~unreserve_i & ~(slot_free_valid_i ? RAYS'(1) << slot_free_i : '0))
+          | (reserve_i ? RAYS'(1) << pick : '0);
+    end
+  end
 
   // ==========================================================================
   // Assumptions
@@ -248,10 +274,12 @@ module fv_waiters
       assume (brick_pass_i || (alloc_i[BRICK] == 1'b0 && merge_i[BRICK] == 1'b0 &&
           direct_i[BRICK] == 1'b0 && join_i[BRICK] == 1'b0 && block_i[BRICK] == 1'b0 &&
           !brick_replay_i));
-      assume (u_waiters.group_q.valid == (brick_pass_i && !brick_first_i));
-      assume (!u_waiters.group_q.valid || (ray_i[BRICK] == u_waiters.group_q.ray && brick_last_i));
+      assume (u_waiters.u_records.group_q.valid == (brick_pass_i && !brick_first_i));
+      assume (!u_waiters.u_records.group_q.valid || (ray_i[BRICK] == u_waiters.u_records.group_q.ray && brick_last_i));
       assume (!reserve_i || pick_valid);
       assume (!finish_i || issue_i);
+      assume (!step_i || (issue_i && !finish_i));
+      assume (!brick_decided_i || brick_pass_i);
 
       // A ray issues again and is freed only once its last group has left
       // the cache, and its passes meet the stages only in between
@@ -276,7 +304,7 @@ module fv_waiters
       for (int c = 0; c < 2; c++) begin
         assume (32'(alloc_i[c]) + 32'(join_i[c]) + 32'(block_i[c]) <= 1);
         assume (!(alloc_i[c] && hold_valid && hold_ind == 1'(c) && hold_set == block_set_i[c] &&
-                  hold_owner != ray_i[c]));
+                  hold_ray != ray_i[c]));
       end
       assume (!(brick_pass_i && brick_first_i) || started_q[ray_i[BRICK]]);
     end
@@ -293,10 +321,10 @@ module fv_waiters
     record_wrong = 1'b0;
     for (int c = 0; c < 2; c++) begin
       for (int r = 0; r < RAYS; r++) begin
-        if (u_waiters.held_q[c][r]) begin
-          if (state_q[u_waiters.target_q[c][r]] == MSHR_IDLE ||
-              state_q[u_waiters.target_q[c][r]] == MSHR_POISONED ||
-              ind_q[u_waiters.target_q[c][r]] != 1'(c)) begin
+        if (u_waiters.u_records.held_q[c][r]) begin
+          if (state_q[u_waiters.u_records.target_q[c][r]] == MSHR_IDLE ||
+              state_q[u_waiters.u_records.target_q[c][r]] == MSHR_POISONED ||
+              ind_q[u_waiters.u_records.target_q[c][r]] != 1'(c)) begin
             record_wrong = 1'b1;
           end
         end
@@ -316,10 +344,10 @@ module fv_waiters
     live_other = u_waiters.full_q | u_waiters.way_q;
     live_brick = '0;
     for (int r = 0; r < RAYS; r++) begin
-      if (u_waiters.held_q[IND][r] && state_q[u_waiters.target_q[IND][r]] == MSHR_LIVE) begin
+      if (u_waiters.u_records.held_q[IND][r] && state_q[u_waiters.u_records.target_q[IND][r]] == MSHR_LIVE) begin
         live_other[r] = 1'b1;
       end
-      if (u_waiters.held_q[BRICK][r] && state_q[u_waiters.target_q[BRICK][r]] == MSHR_LIVE) begin
+      if (u_waiters.u_records.held_q[BRICK][r] && state_q[u_waiters.u_records.target_q[BRICK][r]] == MSHR_LIVE) begin
         live_brick[r] = 1'b1;
       end
     end
@@ -336,11 +364,29 @@ module fv_waiters
   // An indirection record is taken after the issue of the ray's group, so
   // one that names a filled MSHR has woken its ray since. The record that
   // the first pass of a group took names a live MSHR at the second pass.
+  // The holder's kept record is left out, and so is the record it still
+  // holds after the served lane was decided, until its next issue.
   logic [RAYS-1:0] ind_pin;
+  logic [RAYS-1:0] ind_kept;
+  logic [RAYS-1:0] ind_was_kept_q;
 
   always_comb begin
     for (int r = 0; r < RAYS; r++) begin
-      ind_pin[r] = u_waiters.held_q[IND][r] && state_q[u_waiters.target_q[IND][r]] == MSHR_FILLED;
+      ind_kept[r] = u_waiters.u_records.kept_q[IND] && u_waiters.u_turn.holder_q == RAY_W'(r);
+      ind_pin[r] = u_waiters.u_records.held_q[IND][r] &&
+          state_q[u_waiters.u_records.target_q[IND][r]] == MSHR_FILLED &&
+          !ind_kept[r] && !ind_was_kept_q[r];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ind_was_kept_q <= '0;
+    end else begin
+      for (int r = 0; r < RAYS; r++) begin
+        ind_was_kept_q[r] <= (ind_was_kept_q[r] || ind_kept[r]) &&
+            !(issue_i && ray_i[IND] == RAY_W'(r)) && !(slot_free_valid_i && slot_free_i == RAY_W'(r));
+      end
     end
   end
 
@@ -350,7 +396,7 @@ module fv_waiters
 
   l_group_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(u_waiters.group_q.valid && u_waiters.group_q.own) || live_brick[u_waiters.group_q.ray]);
+      !(u_waiters.u_records.group_q.valid && u_waiters.u_records.group_q.own) || live_brick[u_waiters.u_records.group_q.ray]);
 
   // A pass in the cache belongs to a ray in flight
   logic tail_lost;
@@ -364,6 +410,11 @@ module fv_waiters
 
   l_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tail_lost);
+
+  // Kept records belong to a running turn
+  l_kept_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_waiters.u_records.kept_q == '0 || u_waiters.u_turn.holder_valid_q);
 
   logic unused;
   assign unused = ^{waiting};

@@ -31,7 +31,9 @@ rtl/chf_bcache/chf_bcache_lines.sv
 rtl/chf_bcache/chf_bcache_miss.sv
 rtl/chf_bcache/chf_bcache_mshr.sv
 rtl/chf_bcache/chf_bcache_outcome.sv
+rtl/chf_bcache/chf_bcache_records.sv
 rtl/chf_bcache/chf_bcache_tags.sv
+rtl/chf_bcache/chf_bcache_turn.sv
 rtl/chf_bcache/chf_bcache_waiters.sv
 rtl/chf_trilin/chf_trilin.sv
 rtl/chf_trilin/chf_trilin_lane.sv

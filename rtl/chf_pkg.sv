@@ -943,6 +943,9 @@ package chf_pkg;
     logic [2:0] misses;
     logic [2:0] conflicts;
     logic       fill;
+    logic       turn_start;
+    logic       turn_end;
+    slot_t      turn_slot;
   } bcache_stat_t;
 
   typedef struct packed {logic step;} cone_stat_t;

@@ -394,6 +394,8 @@ module chf_top
       .wake_mask_o       (wake_mask),
       .slot_free_valid_i (slot_free_valid),
       .slot_free_i       (slot_free),
+      .writeback_valid_i (writeback_valid),
+      .writeback_i       (writeback),
       .rd_req_valid_o    (rd_req_valid[RD_IND:RD_BRICK]),
       .rd_req_ready_i    (rd_req_ready[RD_IND:RD_BRICK]),
       .rd_req_o          (rd_req[RD_IND:RD_BRICK]),

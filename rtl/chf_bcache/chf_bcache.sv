@@ -24,6 +24,8 @@ module chf_bcache
     output logic [ray_slots(CFG)-1:0] wake_mask_o,
     input logic slot_free_valid_i,
     input slot_t slot_free_i,
+    input logic writeback_valid_i,
+    input writeback_t writeback_i,
     output logic [1:0] rd_req_valid_o,
     input logic [1:0] rd_req_ready_i,
     output mem_rd_req_t [1:0] rd_req_o,
@@ -288,7 +290,23 @@ module chf_bcache
   logic                                               hold_valid;
   logic                                               hold_ind;
   logic        [HOLD_SET_W-1:0]                       hold_set;
-  logic        [     RAY_W-1:0]                       hold_owner;
+  logic        [     RAY_W-1:0]                       hold_ray;
+  logic        [           1:0][      LANES-1:0]      wait_lanes;
+  logic                                               brick_decided;
+  logic                                               brick_displaced;
+  logic                                               pick_reserved;
+  logic                                               turn_valid;
+  logic                                               turn_start;
+  logic                                               turn_end;
+  logic        [          15:0]                       turn_count;
+  logic        [           1:0]                       served;
+  logic        [     LANES-1:0]                       protect;
+  logic                                               turn_release;
+  logic                                               done_valid;
+  logic        [     RAY_W-1:0]                       done_ray;
+  logic        [     MSHRS-1:0]                       mshr_in_hold;
+  logic                                               way_free_held;
+  logic                                               step_end_valid;
   logic        [           1:0][ HOLD_SET_W-1:0]      block_set;
   logic                                               way_free;
 
@@ -375,6 +393,7 @@ module chf_bcache
       .full_i             (full[REQ_IND]),
       .blocked_i          (blocked[REQ_IND]),
       .lost_i             (lost[REQ_IND]),
+      .wait_lanes_i       (wait_lanes[REQ_IND]),
       .fill_done_i        (fill_done),
       .merge_o            (merge[REQ_IND]),
       .merge_target_o     (merge_target[REQ_IND]),
@@ -452,6 +471,7 @@ module chf_bcache
       .full_i             (full[REQ_BRICK]),
       .blocked_i          (blocked[REQ_BRICK]),
       .lost_i             (lost[REQ_BRICK]),
+      .wait_lanes_i       (wait_lanes[REQ_BRICK]),
       .fill_done_i        (fill_done),
       .merge_o            (merge[REQ_BRICK]),
       .merge_target_o     (merge_target[REQ_BRICK]),
@@ -470,6 +490,9 @@ module chf_bcache
       .fill_data_i        (fill_data),
       .fill_write_o       (fill_write),
       .hit_replay_o       (hit_replay),
+      .decided_o          (brick_decided),
+      .displaced_o        (brick_displaced),
+      .protect_i          (protect),
       .status_o           (status_out),
       .sample_o           (bank_sample),
       .tag_valid_o        (brick_tag_valid),
@@ -488,8 +511,14 @@ module chf_bcache
   // A reservation not used by the group that it armed is released at the end
   assign group_end = ray_pass_bank && carry_bank.side.group_last;
 
-  // A poison or the end of a pin gives a way back to the misses that wait
-  assign way_free = poison != '0 || pin_release != '0;
+  // A poison or the end of a pin gives a way back to the misses that wait.
+  // A way of the held set goes to the turn holder alone.
+  assign way_free = ((poison | pin_release) & ~mshr_in_hold) != '0;
+  assign way_free_held = ((poison | pin_release) & mshr_in_hold) != '0;
+
+  // The READY or DONE write-back of a step ends its starved flag and turn
+  assign step_end_valid = writeback_valid_i &&
+      (writeback_i.action == WB_READY || writeback_i.action == WB_DONE);
 
   assign block_set[REQ_BRICK] = HOLD_SET_W'(request_key[REQ_BRICK][SET_W-1:0]);
   assign block_set[REQ_IND] = HOLD_SET_W'(request_key[REQ_IND][IND_SET_W-1:0]);
@@ -531,7 +560,13 @@ module chf_bcache
       .hold_valid_i       (hold_valid),
       .hold_ind_i         (hold_ind),
       .hold_set_i         (hold_set),
-      .hold_owner_i       (hold_owner),
+      .hold_ray_i         (hold_ray),
+      .served_i           (served),
+      .turn_valid_i       (turn_valid),
+      .turn_release_i     (turn_release),
+      .done_valid_i       (done_valid),
+      .done_ray_i         (done_ray),
+      .in_hold_o          (mshr_in_hold),
       .grant_o            (grant),
       .full_o             (full),
       .blocked_o          (blocked),
@@ -548,6 +583,8 @@ module chf_bcache
       .reserve_i          (reserve),
       .reserve_ray_i      (pick),
       .reserve_open_o     (reserve_open),
+      .check_ray_i        (pick),
+      .check_reserved_o   (pick_reserved),
       .slot_free_valid_i  (slot_free_valid_i),
       .slot_free_i        (slot_free_i[RAY_W-1:0]),
       .brick_free_i       (brick_free),
@@ -586,8 +623,10 @@ module chf_bcache
       .merge_target_i   (merge_target),
       .direct_i         (direct),
       .issue_i          (group_start),
+      .step_i           (group_start && carry_read.side.kind == PASS_STEP),
       .finish_i         (group_start && carry_read.side.kind == PASS_FINISH),
       .join_i           (join_full),
+      .lost_i           (lost),
       .poison_i         (poison),
       .fill_i           (fill_done),
       .free_i           (pin_release),
@@ -597,15 +636,21 @@ module chf_bcache
       .brick_first_i    (carry_bank.side.group_first),
       .brick_last_i     (carry_bank.side.group_last),
       .brick_replay_i   (hit_replay),
+      .brick_decided_i  (brick_decided),
+      .brick_displaced_i(brick_displaced),
       .look_ind_i       (group_start),
       .block_i          (block),
       .block_set_i      (block_set),
       .way_free_i       (way_free),
+      .way_free_held_i  (way_free_held),
       .reserve_i        (reserve),
+      .pick_reserved_i  (pick_reserved),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i[RAY_W-1:0]),
       .ray_done_valid_i (ray_done_valid),
       .ray_done_i       (ray_out),
+      .step_end_valid_i (step_end_valid),
+      .step_end_i       (writeback_i.slot[RAY_W-1:0]),
       .full_waiting_o   (full_waiting),
       .pick_valid_o     (pick_valid),
       .pick_o           (pick),
@@ -614,7 +659,17 @@ module chf_bcache
       .hold_valid_o     (hold_valid),
       .hold_ind_o       (hold_ind),
       .hold_set_o       (hold_set),
-      .hold_owner_o     (hold_owner),
+      .wait_lanes_o     (wait_lanes),
+      .served_o         (served),
+      .protect_o        (protect),
+      .turn_release_o   (turn_release),
+      .done_valid_o     (done_valid),
+      .done_ray_o       (done_ray),
+      .hold_ray_o       (hold_ray),
+      .turn_valid_o     (turn_valid),
+      .turn_start_o     (turn_start),
+      .turn_end_o       (turn_end),
+      .turn_count_o     (turn_count),
       .wake_valid_o     (wake_valid_o),
       .wake_mask_o      (wake_mask_o)
   );
@@ -670,6 +725,8 @@ module chf_bcache
   // Lane outcomes
   // ==========================================================================
 
+  bcache_stat_t lane_stat;
+
   chf_bcache_outcome u_outcome (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -681,8 +738,16 @@ module chf_bcache
       .ind_install_i  (ind_install),
       .sample_valid_o (sample_valid_o),
       .sample_o       (sample_o),
-      .stat_o         (stat_o)
+      .stat_o         (lane_stat)
   );
+
+  // Turn probe
+  always_comb begin
+    stat_o            = lane_stat;
+    stat_o.turn_start = turn_start;
+    stat_o.turn_end   = turn_end;
+    stat_o.turn_slot  = turn_valid ? slot_t'(hold_ray) : '0;
+  end
 
   assign idle_o = (mshr_live | mshr_filled) == '0 && !fill_busy;
 
@@ -692,7 +757,8 @@ module chf_bcache
 
   logic unused_inputs;
   assign unused_inputs = ^{slot_free_i, mshr_ind, waiting, ind_tag_valid, ind_tag_key,
-                           brick_tag_valid, brick_tag_key};
+                           brick_tag_valid, brick_tag_key, turn_count, writeback_i,
+                           lane_stat.turn_start, lane_stat.turn_end, lane_stat.turn_slot};
 
   // ==========================================================================
   // Assertions

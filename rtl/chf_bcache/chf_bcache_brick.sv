@@ -58,6 +58,7 @@ module chf_bcache_brick
     input  logic                                                   full_i,
     input  logic                                                   blocked_i,
     input  logic                                                   lost_i,
+    input  logic         [       LANES-1:0]                        wait_lanes_i,
     input  logic         [       MSHRS-1:0]                        fill_done_i,
     output logic                                                   merge_o,
     output logic         [       MSHRS-1:0]                        merge_target_o,
@@ -76,6 +77,9 @@ module chf_bcache_brick
     input  logic         [      DATA_W-1:0]                        fill_data_i,
     output logic                                                   fill_write_o,
     output logic                                                   hit_replay_o,
+    output logic                                                   displaced_o,
+    input  logic         [       LANES-1:0]                        protect_i,
+    output logic                                                   decided_o,
     output status_t      [       LANES-1:0]                        status_o,
     output logic         [       LANES-1:0][ BANKS-1:0][      7:0] sample_o,
     output logic         [        SETS-1:0][  WAYS-1:0]            tag_valid_o,
@@ -243,6 +247,7 @@ module chf_bcache_brick
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .need_i        (need_alloc_brick),
+      .wait_i        (wait_lanes_i),
       .hit_i         (s6_hit),
       .match_i       (s6_match),
       .index_i       (s6_index),
@@ -286,6 +291,8 @@ module chf_bcache_brick
       .row_i       (s6_row),
       .position_i  (s6_position),
       .served_o    (bank_served),
+      .displaced_o (displaced_o),
+      .protect_i   (protect_i),
       .fill_i      (fill_i),
       .fill_force_i(fill_force_i),
       .fill_way_i  (fill_way_i),
@@ -314,6 +321,9 @@ module chf_bcache_brick
       end
     end
   end
+
+  // Lane 0 is decided once it has a sample read, a value or an error
+  assign decided_o = bank_valid_i && status_bank[0].state != STATE_PENDING;
 
   chf_delay #(
       .T      (status_t[LANES-1:0]),

@@ -13,6 +13,7 @@ module chf_bcache_miss
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic [ LANES-1:0]             need_i,
+    input  logic [ LANES-1:0]             wait_i,
     input  logic [ LANES-1:0]             hit_i,
     input  logic [ LANES-1:0]             match_i,
     input  logic [ LANES-1:0][MSHR_W-1:0] index_i,
@@ -44,7 +45,8 @@ module chf_bcache_miss
   // ==========================================================================
 
   // A lane that looked up in the cycle of the previous allocation could not
-  // see it, so a key equal to that allocation merges into it.
+  // see it, so a key equal to that allocation merges into it. A lane left out
+  // of the wait mask neither merges nor requests, and replays unparked.
   logic [LANES-1:0] bypass;
   logic [LANES-1:0] merging;
   logic [LANES-1:0] primary;
@@ -53,7 +55,7 @@ module chf_bcache_miss
   for (genvar l = 0; l < LANES; l++) begin : g_class
     logic missed;
 
-    assign missed     = need_i[l] && !hit_i[l];
+    assign missed     = need_i[l] && !hit_i[l] && wait_i[l];
     assign bypass[l]  = missed && !match_i[l] && last_valid_i && key_i[l] == last_key_i;
     assign merging[l] = missed && (match_i[l] || bypass[l]);
     assign primary[l] = missed && !match_i[l] && !bypass[l];
@@ -137,6 +139,11 @@ module chf_bcache_miss
   a_classes_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (merging & primary) == '0)
   else $error("chf_bcache_miss lane both merging and primary");
+
+  a_waits_in_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (park_o & ~wait_i) == '0 && (!request_o || wait_i[request_lane_o]))
+  else $error("chf_bcache_miss lane outside the wait mask waits or requests");
 
   a_blocked_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) blocked_i |-> park_o[request_lane_o])

@@ -45,7 +45,13 @@ module chf_bcache_mshr
     input  logic                                              hold_valid_i,
     input  logic                                              hold_ind_i,
     input  logic        [    HOLD_SET_W-1:0]                  hold_set_i,
-    input  logic        [         RAY_W-1:0]                  hold_owner_i,
+    input  logic        [         RAY_W-1:0]                  hold_ray_i,
+    input  logic        [               1:0]                  served_i,
+    input  logic                                              turn_valid_i,
+    input  logic                                              turn_release_i,
+    input  logic                                              done_valid_i,
+    input  logic        [         RAY_W-1:0]                  done_ray_i,
+    output logic        [         MSHRS-1:0]                  in_hold_o,
     output logic        [               1:0]                  grant_o,
     output logic        [               1:0]                  full_o,
     output logic        [               1:0]                  blocked_o,
@@ -62,6 +68,8 @@ module chf_bcache_mshr
     input  logic                                              reserve_i,
     input  logic        [         RAY_W-1:0]                  reserve_ray_i,
     output logic                                              reserve_open_o,
+    input  logic        [         RAY_W-1:0]                  check_ray_i,
+    output logic                                              check_reserved_o,
     input  logic                                              slot_free_valid_i,
     input  logic        [         RAY_W-1:0]                  slot_free_i,
     input  logic                                              brick_free_i,
@@ -207,7 +215,7 @@ module chf_bcache_mshr
   logic [       1:0][MSHR_W-1:0] reserved_index;
   logic [       1:0]             has_reservation;
   logic [       1:0]             can;
-  logic [       1:0]             held_by_owner;
+  logic [       1:0]             held_for_other;
   logic [       1:0]             found;
   logic [       1:0]             want;
   logic [       1:0][MSHR_W-1:0] target;
@@ -225,14 +233,14 @@ module chf_bcache_mshr
       .index_o(free_index)
   );
 
-  // The set of the way owner is held for it against every other ray
-  assign held_by_owner[REQ_BRICK] = hold_valid_i && !hold_ind_i &&
+  // The held set takes allocations of the turn holder only
+  assign held_for_other[REQ_BRICK] = hold_valid_i && !hold_ind_i &&
       request_key_i[REQ_BRICK][SET_W-1:0] == SET_W'(hold_set_i) &&
-      request_ray_i[REQ_BRICK] != hold_owner_i;
-  assign held_by_owner[REQ_IND] = hold_valid_i && hold_ind_i &&
+      request_ray_i[REQ_BRICK] != hold_ray_i;
+  assign held_for_other[REQ_IND] = hold_valid_i && hold_ind_i &&
       request_key_i[REQ_IND][IND_SET_W-1:0] == IND_SET_W'(hold_set_i) &&
-      request_ray_i[REQ_IND] != hold_owner_i;
-  assign found = request_found_i & ~held_by_owner;
+      request_ray_i[REQ_IND] != hold_ray_i;
+  assign found = request_found_i & ~held_for_other;
 
   // A ray that holds a reservation allocates only its reserved MSHR. Other
   // rays allocate a free MSHR only while no ray waits on a full file, so every
@@ -258,10 +266,16 @@ module chf_bcache_mshr
     assign lost_o[r] = want[r] && !grant_o[r];
   end
 
-  // The requester that lost the last tie wins the next one
+  // The served lane of the turn holder wins a tie, and otherwise the
+  // requester that lost the last tie wins the next one
   always_comb begin
-    if (want[REQ_BRICK] && want[REQ_IND]) winner = priority_q;
-    else winner = want[REQ_IND];
+    if (want[REQ_BRICK] && want[REQ_IND]) begin
+      if (served_i[REQ_IND]) winner = 1'b1;
+      else if (served_i[REQ_BRICK]) winner = 1'b0;
+      else winner = priority_q;
+    end else begin
+      winner = want[REQ_IND];
+    end
   end
 
   assign grant_o[REQ_BRICK] = want[REQ_BRICK] && !winner;
@@ -275,8 +289,23 @@ module chf_bcache_mshr
 
   logic [MSHR_W-1:0] reserve_index;
 
+  logic [ MSHRS-1:0] check_by;
+
   assign reserve_open_o = free_any;
   assign reserve_index  = free_index;
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_check
+    assign check_by[m] = reserved_q[m] && owner_q[m] == check_ray_i;
+  end
+
+  assign check_reserved_o = check_by != '0;
+
+  // MSHRs whose way lies in the held set
+  for (genvar m = 0; m < MSHRS; m++) begin : g_in_hold
+    assign in_hold_o[m] = hold_valid_i && ind_q[m] == hold_ind_i && (ind_q[m] ?
+        key_q[m][IND_SET_W-1:0] == IND_SET_W'(hold_set_i) :
+        key_q[m][SET_W-1:0] == SET_W'(hold_set_i));
+  end
 
   // ==========================================================================
   // Update
@@ -328,13 +357,19 @@ module chf_bcache_mshr
             owner_q[m]    <= reserve_ray_i;
             armed_q[m]    <= 1'b0;
           end
-          // A group that started after the grant uses it or gives it back
+          // A group that started after the grant uses it or gives it back.
+          // The turn holder keeps its reservation across its groups until
+          // its served lane is decided or the turn ends, and a ray finished
+          // by an error line gives its reservation back.
           if (reserved_q[m]) begin
             if (arm_i && owner_q[m] == arm_ray_i) armed_q[m] <= 1'b1;
-            if (end_i && owner_q[m] == end_ray_i && armed_q[m]) begin
+            if (end_i && owner_q[m] == end_ray_i && armed_q[m] &&
+                !(turn_valid_i && owner_q[m] == hold_ray_i)) begin
               reserved_q[m] <= 1'b0;
               armed_q[m]    <= 1'b0;
             end
+            if (turn_release_i && owner_q[m] == hold_ray_i) reserved_q[m] <= 1'b0;
+            if (done_valid_i && owner_q[m] == done_ray_i) reserved_q[m] <= 1'b0;
             if (slot_free_valid_i && owner_q[m] == slot_free_i) reserved_q[m] <= 1'b0;
           end
         end
@@ -564,15 +599,27 @@ module chf_bcache_mshr
   f_way_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !way_shared);
 
-  // A set held for its way owner is allocated in by no other ray
-  f_owner_set :
+  // No ray but the holder allocates in the held set
+  f_held_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(grant_o[REQ_BRICK] && hold_valid_i && !hold_ind_i &&
         request_key_i[REQ_BRICK][SET_W-1:0] == SET_W'(hold_set_i) &&
-        request_ray_i[REQ_BRICK] != hold_owner_i) &&
+        request_ray_i[REQ_BRICK] != hold_ray_i) &&
       !(grant_o[REQ_IND] && hold_valid_i && hold_ind_i &&
         request_key_i[REQ_IND][IND_SET_W-1:0] == IND_SET_W'(hold_set_i) &&
-        request_ray_i[REQ_IND] != hold_owner_i));
+        request_ray_i[REQ_IND] != hold_ray_i));
+
+  // The reservation report names exactly the rays that hold one
+  f_check_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_reserved_o == (check_by != '0));
+
+  c_held_set_blocks :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      request_i[REQ_BRICK] && held_for_other[REQ_BRICK] && request_found_i[REQ_BRICK]);
+
+  c_reserved_grant :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_any && reserved_q[grant_index_o] && hold_valid_i);
   `undef CHF_MSHR_PROPERTIES
 `endif
 

@@ -520,7 +520,9 @@ module chf_result
     assign stats_o = count_q;
 
     logic unused_stats;
-    assign unused_stats = ^{rayq_stat_i.issue_step, rayq_stat_i.issue_finish};
+    assign unused_stats = ^{rayq_stat_i.issue_step, rayq_stat_i.issue_finish,
+                            bcache_stat_i.turn_start, bcache_stat_i.turn_end,
+                            bcache_stat_i.turn_slot};
   end else begin : g_no_stats
     assign stats_o = '0;
 

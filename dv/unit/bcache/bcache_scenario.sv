@@ -505,7 +505,7 @@ module bcache_scenario
           claimer_at < 0 && ray_used[LEAVE_CLAIMER]) begin
         claimer_at = cycle;
       end
-      if (dut.u_waiters.turn_end && turn_end_at < 0 && finish_at >= 0) turn_end_at = cycle;
+      if (dut.u_waiters.u_turn.turn_end && turn_end_at < 0 && finish_at >= 0) turn_end_at = cycle;
     end
   end
 
@@ -708,8 +708,9 @@ module bcache_scenario
           admit(LEAVE_OWNER, 1);
         end
         if (cycle == ABORT_AT) begin
-          if (!dut.u_waiters.owner_valid_q || !dut.u_waiters.owner_known_q ||
-              int'(dut.u_waiters.owner_q) != LEAVE_OWNER || !dut.u_waiters.way_q[LEAVE_OWNER]) begin
+          if (!dut.u_waiters.u_turn.holder_valid_q || !dut.u_waiters.u_turn.hold_valid_q ||
+              int'(dut.u_waiters.u_turn.holder_q) != LEAVE_OWNER ||
+              !dut.u_waiters.way_q[LEAVE_OWNER]) begin
             fail("setup: the owner does not wait for a way of the held set");
           end
           for (int r = 1; r <= LEAVE_HOLDERS; r++) begin
@@ -733,7 +734,8 @@ module bcache_scenario
       // Until the release it issues only its first three groups.
       if (SCENARIO == REISSUE && cycle == REISSUE_RELEASE_AT) begin
         if (brick_requests != 2) fail($sformatf("setup: %0d brick fills held", brick_requests));
-        if (!dut.u_waiters.held_q[0][REISSUE_RAY]) fail("setup: the ray holds no brick record");
+        if (!dut.u_waiters.u_records.held_q[0][REISSUE_RAY])
+          fail("setup: the ray holds no brick record");
         if (reissue_groups != REISSUE_GROUPS) begin
           fail($sformatf(
                "the ray issued %0d groups while its brick fills were held, expected %0d",

@@ -118,10 +118,6 @@ module tb_bcache;
   int way_owner_errors;
   int owner_leaves_errors;
   int reissue_errors;
-  bit stale_pick_done;
-  bit pick_at_issue_done;
-  int stale_pick_errors;
-  int pick_at_issue_errors;
 
   bcache_scenario #(
       .CFG     (CFG),
@@ -177,22 +173,6 @@ module tb_bcache;
   ) u_reissue (
       .done_o  (reissue_done),
       .errors_o(reissue_errors)
-  );
-
-  bcache_owner_case #(
-      .CFG (CFG),
-      .CASE(7)
-  ) u_stale_pick (
-      .done_o  (stale_pick_done),
-      .errors_o(stale_pick_errors)
-  );
-
-  bcache_owner_case #(
-      .CFG (CFG),
-      .CASE(8)
-  ) u_pick_at_issue (
-      .done_o  (pick_at_issue_done),
-      .errors_o(pick_at_issue_errors)
   );
 
   // The staging bank answers the token index in the same cycle
@@ -1577,13 +1557,11 @@ module tb_bcache;
     if (cover_release == 0) fail("not covered: unused reservation released");
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
     if (!set_thrash_done || !line_thrash_done || !done_reservation_done || !pin_replay_done ||
-        !way_owner_done || !owner_leaves_done || !reissue_done || !stale_pick_done ||
-        !pick_at_issue_done) begin
+        !way_owner_done || !owner_leaves_done || !reissue_done) begin
       fail("directed cases still running at the end of the test");
     end
     errors += set_thrash_errors + line_thrash_errors + done_reservation_errors +
-        pin_replay_errors + way_owner_errors + owner_leaves_errors + reissue_errors +
-        stale_pick_errors + pick_at_issue_errors;
+        pin_replay_errors + way_owner_errors + owner_leaves_errors + reissue_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
