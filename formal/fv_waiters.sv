@@ -24,6 +24,7 @@ module fv_waiters
     input logic                         step_i,
     input logic                         finish_i,
     input logic [       1:0]            join_i,
+    input logic [       1:0]            lost_i,
     input logic [ MSHRS-1:0]            poison_i,
     input logic [ MSHRS-1:0]            fill_i,
     input logic [ MSHRS-1:0]            free_i,
@@ -33,6 +34,7 @@ module fv_waiters
     input logic                         brick_last_i,
     input logic                         brick_replay_i,
     input logic                         brick_decided_i,
+    input logic                         brick_displaced_i,
     input logic [       1:0]            block_i,
     input logic [       1:0][SET_W-1:0] block_set_i,
     input logic                         reserve_i,
@@ -40,7 +42,10 @@ module fv_waiters
     input logic                         slot_free_valid_i,
     input logic [ RAY_W-1:0]            slot_free_i,
     input logic                         ray_done_valid_i,
-    input logic [ RAY_W-1:0]            ray_done_i
+    input logic [ RAY_W-1:0]            ray_done_i,
+    input logic                         way_held_i,
+    input logic                         step_end_valid_i,
+    input logic [ RAY_W-1:0]            step_end_i
 );
 
   localparam int unsigned BRICK = 0;
@@ -133,6 +138,7 @@ module fv_waiters
       .step_i           (step_i),
       .finish_i         (finish_i),
       .join_i           (join_i),
+      .lost_i           (lost_i),
       .poison_i         (poison_i),
       .fill_i           (fill_i),
       .free_i           (free_i),
@@ -143,16 +149,20 @@ module fv_waiters
       .brick_last_i     (brick_last_i),
       .brick_replay_i   (brick_replay_i),
       .brick_decided_i  (brick_decided_i),
+      .brick_displaced_i(brick_displaced_i),
       .look_ind_i       (issue_i),
       .block_i          (block_i),
       .block_set_i      (block_set_i),
-      .way_free_i       (way_free),
+      .way_free_i       (way_free && !way_held_i),
+      .way_free_held_i  (way_free && way_held_i),
       .reserve_i        (reserve_i),
       .pick_reserved_i  (reserved_q[pick]),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i),
       .ray_done_valid_i (ray_done_valid_i),
       .ray_done_i       (ray_done_i),
+      .step_end_valid_i (step_end_valid_i),
+      .step_end_i       (step_end_i),
       .full_waiting_o   (),
       .pick_valid_o     (pick_valid),
       .pick_o           (pick),
@@ -162,8 +172,16 @@ module fv_waiters
       .hold_ind_o       (hold_ind),
       .hold_set_o       (hold_set),
       .wait_lanes_o     (),
+      .served_o         (),
+      .protect_o        (),
+      .served_pinned_o  (),
+      .turn_release_o   (),
+      .done_valid_o     (),
+      .done_ray_o       (),
       .hold_ray_o       (hold_ray),
       .turn_valid_o     (),
+      .turn_start_o     (),
+      .turn_end_o       (),
       .turn_count_o     (),
       .wake_valid_o     (),
       .wake_mask_o      ()
@@ -242,6 +260,24 @@ module fv_waiters
     end
   end
 
+  // Rays whose group waited in the indirection cache, so the served lane of
+  // that group is pending at the brick stage
+  logic [RAYS-1:0] ind_waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ind_waited_q <= '0;
+    end else begin
+      for (int r = 0; r < RAYS; r++) begin
+        if (issue_i && ray_i[IND] == RAY_W'(r)) ind_waited_q[r] <= 1'b0;
+        if ((alloc_i[IND] || merge_i[IND] || direct_i[IND] || join_i[IND] || block_i[IND] ||
+             lost_i[IND]) && ray_i[IND] == RAY_W'(r)) begin
+          ind_waited_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign brick_drop = (poison_i | (free_i & pinned)) & ~ind_q;
   assign brick_fill = fill_i & ~ind_q;
   assign ind_fill   = fill_i & ind_q;
@@ -280,7 +316,29 @@ module fv_waiters
       assume (!finish_i || issue_i);
       assume (!step_i || (issue_i && !finish_i));
       assume (!brick_decided_i || brick_pass_i);
+      assume (!brick_displaced_i || brick_pass_i);
 
+      // The served lane is decided only if it waited in neither cache, and
+      // not while a kept record of it names an MSHR whose fill is still due
+      for (int c = 0; c < 2; c++) begin
+        assume (!(brick_decided_i && u_waiters.u_turn.turn_pass_o[BRICK] &&
+                  u_waiters.u_records.kept_q[c] &&
+                  state_q[u_waiters.u_records.target_q[c][u_waiters.u_turn.holder_q]] ==
+                  MSHR_LIVE));
+      end
+      assume (!(brick_decided_i && ind_waited_q[ray_i[BRICK]]));
+      assume (!(brick_decided_i && u_waiters.u_turn.turn_pass_o[BRICK] &&
+                (alloc_i[BRICK] || merge_i[BRICK] || direct_i[BRICK] || join_i[BRICK] ||
+                 block_i[BRICK] || lost_i[BRICK])));
+      assume (step_end_i < RAY_W'(RAYS));
+      for (int c = 0; c < 2; c++) begin
+        assume (!lost_i[c] || !(alloc_i[c] || join_i[c] || block_i[c]));
+      end
+      assume (!lost_i[BRICK] || brick_pass_i);
+      // A step ends only while its ray has no pass group in flight
+      assume (!(step_end_valid_i && flight_q[step_end_i]));
+      // A way given back in the held set needs a hold
+      assume (!way_held_i || hold_valid);
       // A ray issues again and is freed only once its last group has left
       // the cache, and its passes meet the stages only in between
       assume (!(slot_free_valid_i && flight_q[slot_free_i]));

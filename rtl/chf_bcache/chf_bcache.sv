@@ -294,6 +294,8 @@ module chf_bcache
   logic        [           1:0][      LANES-1:0]      wait_lanes;
   logic                                               brick_decided;
   logic                                               brick_displaced;
+  logic                                               brick_first_lookup;
+  logic        [           1:0]                       served_pinned;
   logic                                               pick_reserved;
   logic                                               turn_valid;
   logic                                               turn_start;
@@ -492,6 +494,7 @@ module chf_bcache
       .hit_replay_o       (hit_replay),
       .decided_o          (brick_decided),
       .displaced_o        (brick_displaced),
+      .first_lookup_o     (brick_first_lookup),
       .protect_i          (protect),
       .status_o           (status_out),
       .sample_o           (bank_sample),
@@ -662,6 +665,7 @@ module chf_bcache
       .wait_lanes_o     (wait_lanes),
       .served_o         (served),
       .protect_o        (protect),
+      .served_pinned_o  (served_pinned),
       .turn_release_o   (turn_release),
       .done_valid_o     (done_valid),
       .done_ray_o       (done_ray),
@@ -855,6 +859,19 @@ module chf_bcache
       slot_free_valid_i |-> !(ray_pass_read && ray_read == slot_free_i[RAY_W-1:0]) &&
           !(ray_pass_bank && ray_bank == slot_free_i[RAY_W-1:0]))
   else $error("chf_bcache slot freed while its pass is in the cache");
+
+  // A served lane whose brick line is pinned by its kept record, and whose
+  // entry was found, hits that line and is read at this pass
+  a_served_pinned_decided :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      served[REQ_BRICK] && carry_bank.side.group_first && served_pinned[REQ_BRICK] &&
+          brick_first_lookup |-> brick_decided)
+  else $error("chf_bcache served lane on its pinned line was not decided");
+
+  c_served_pinned_decided :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      served[REQ_BRICK] && carry_bank.side.group_first && served_pinned[REQ_BRICK] &&
+          brick_first_lookup && brick_decided);
 
   a_wake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({wake_valid_o, idle_o}))

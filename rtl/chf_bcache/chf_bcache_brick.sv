@@ -78,6 +78,7 @@ module chf_bcache_brick
     output logic                                                   fill_write_o,
     output logic                                                   hit_replay_o,
     output logic                                                   displaced_o,
+    output logic                                                   first_lookup_o,
     input  logic         [       LANES-1:0]                        protect_i,
     output logic                                                   decided_o,
     output status_t      [       LANES-1:0]                        status_o,
@@ -321,6 +322,8 @@ module chf_bcache_brick
       end
     end
   end
+
+  assign first_lookup_o = bank_valid_i && s6_status[0].state == STATE_BRICK;
 
   // Lane 0 is decided once it has a sample read, a value or an error
   assign decided_o = bank_valid_i && status_bank[0].state != STATE_PENDING;

@@ -60,6 +60,7 @@ module chf_bcache_waiters
     output logic [       1:0][LANES-1:0] wait_lanes_o,
     output logic [       1:0]            served_o,
     output logic [ LANES-1:0]            protect_o,
+    output logic [       1:0]            served_pinned_o,
     output logic                         turn_release_o,
     output logic                         done_valid_o,
     output logic [ RAY_W-1:0]            done_ray_o,
@@ -221,6 +222,9 @@ module chf_bcache_waiters
 
   assign waiting_o = full_q | way_q | held[BRICK] | held[IND];
 
+  for (genvar c = 0; c < CACHES; c++) begin : g_served_pinned
+    assign served_pinned_o[c] = kept[c] && held[c][holder] && filled_i[target[c][holder]];
+  end
   // ==========================================================================
   // Reservation pick
   // ==========================================================================
@@ -404,7 +408,7 @@ module chf_bcache_waiters
   // ==========================================================================
 
   logic unused_waiters;
-  assign unused_waiters = ^{starved, kept, target};
+  assign unused_waiters = ^{starved};
 
   // ==========================================================================
   // Assertions
