@@ -551,6 +551,7 @@ class SceneBuilder:
         self.step_scale = 1.0
         self.blend_radius = 0.0
         self.slot_base = 0
+        self.slot_stride = 1
         self.report_selection = False
         self.margin_rule_broken = False
 
@@ -571,7 +572,8 @@ class SceneBuilder:
             asset.bake()
             asset.ind_offset = offset
             for brick, data in asset.bricks.items():
-                slot = self.slots.setdefault(data, self.slot_base + len(self.slots))
+                slot = self.slots.setdefault(
+                    data, self.slot_base + self.slot_stride * len(self.slots))
                 self.table[offset + asset.entry_index(brick)] = PRESENT | slot
             offset += asset.entries()
         if offset > 0x10000:
@@ -953,6 +955,13 @@ def overlap_scene(scene, ray_count):
     scene.job_sizes = [ray_count // 4] * 3 + [ray_count - 3 * (ray_count // 4)]
 
 
+def overfill_scene(scene, ray_count):
+    """The overlap lattice with its bricks on every fourth atlas slot, so that
+    they fall into four of the 16 cache sets, about 20 lines to each."""
+    scene.slot_stride = 4
+    overlap_scene(scene, ray_count)
+
+
 def skim_rays(rng, count, height, reach, spread):
     """Rays along z just above a pair of tops, crossing the gap between them."""
     rays = []
@@ -997,6 +1006,7 @@ RECIPES = {
     "visibility": (visibility_scene, 800, 0.0),
     "perf": (perf_scene, 4096, 0.0),
     "overlap": (overlap_scene, 4096, 0.0),
+    "overfill": (overfill_scene, 768, 0.0),
     "mixed": (mixed_scene, 2048, 0.0),
     "mixed_blend": (mixed_scene, 2048, 0.06),
     "fillet": (fillet_scene, 256, 0.4),
