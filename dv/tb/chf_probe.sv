@@ -63,6 +63,10 @@ module chf_probe
     event_now.brick_beat      = rd_beat_valid_i[RD_BRICK] && rd_beat_ready_i[RD_BRICK];
     event_now.brick_last      = event_now.brick_beat && rd_beat_i[RD_BRICK].last;
     chf_probe_log::clock(event_now, int'(CFG.mshrs));
+    chf_turn_log::clock(!rst_ni, bcache_stat_i.turn_start, bcache_stat_i.turn_end,
+                        int'(bcache_stat_i.turn_slot), admit_valid_i, int'(admit_i.slot),
+                        writeback_valid_i, int'(writeback_i.slot), writeback_i.step_done,
+                        writeback_i.action == WB_DONE);
   end
 
 endmodule

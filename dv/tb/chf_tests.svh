@@ -62,6 +62,7 @@ endclass
 `include "chf_tests_stress.svh"
 `include "chf_tests_cover.svh"
 `include "chf_tests_blend.svh"
+`include "chf_tests_cache.svh"
 
 // ============================================================================
 // Test selection
@@ -79,6 +80,7 @@ function automatic chf_test create_test(string name);
   if (test == null) test = create_stress_test(name);
   if (test == null) test = create_cover_test(name);
   if (test == null) test = create_blend_test(name);
+  if (test == null) test = create_cache_test(name);
   if (test == null && name == "scene") begin
     chf_scene_test scene;
     scene = new(name);

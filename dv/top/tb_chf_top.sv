@@ -224,6 +224,7 @@ module tb_chf_top;
     env.reset_dut();
     test.run();
     env.finish();
+    tb_metric("turns", real'(chf_turn_log::turns));
     conclude();
   end
 
