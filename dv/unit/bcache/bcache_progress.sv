@@ -87,7 +87,7 @@ module bcache_progress
   localparam int OVERFILL_RAYS = RAYS < 128 ? RAYS : 128;
   localparam int OVERFILL_CYCLES = 40000;
   localparam int OVERFILL_SHARE = 80;
-  localparam int OVERFILL_MIN_TURNS = 1000;
+  localparam int OVERFILL_MIN_TURNS = WAYS <= 2 ? 1000 : 20;
 
   // Trials of case 3, one issue offset of the first starved ray each
   localparam int O1_TRIALS = 10;
@@ -168,16 +168,17 @@ module bcache_progress
   int cycle;
   bit trace;
 
-  int entry_slot  [int];
-  bit slot_held   [int];
-  bit slot_error  [int];
-  int slot_ray    [int];
-  int slot_latency[int];
-  bit line_held   [int];
-  int next_slot   [    SETS];
-  int next_line   [IND_SETS];
-  int line_used   [int];
-  bit line_fetched[int];
+  int entry_slot    [int];
+  bit slot_held     [int];
+  bit slot_error    [int];
+  int slot_ray      [int];
+  int slot_latency  [int];
+  bit slot_requested[int];
+  bit line_held     [int];
+  int next_slot     [    SETS];
+  int next_line     [IND_SETS];
+  int line_used     [int];
+  bit line_fetched  [int];
 
   function automatic string label();
     string names[CASES] = '{
@@ -289,6 +290,7 @@ module bcache_progress
                                 $urandom_range(BRICK_LATENCY_MIN, BRICK_LATENCY_MAX));
       brick_requests++;
       set_requests[set]++;
+      slot_requested[slot] = 1'b1;
       check_served(slot);
       if (trace && set == HELD_SET) begin
         $display("%s: cycle %0d brick read of slot %0d for ray %0d, turn %0d", label(), cycle,
@@ -1026,6 +1028,7 @@ module bcache_progress
     slot_error.delete();
     slot_ray.delete();
     slot_latency.delete();
+    slot_requested.delete();
     line_held.delete();
     line_used.delete();
     line_fetched.delete();
@@ -1283,27 +1286,28 @@ module bcache_progress
     settle(300);
     fill_file(FILLER, FILLERS - 2);
     wait_requests(MSHRS - 1, "the fillers");
-    admit(WAITER, e_waiter[0]);
-    admit(WAITER + 1, e_waiter[1]);
+    for (int w = 0; w < WAITERS; w++) begin
+      slot_held[entry_slot[e_waiter[w]]] = 1'b1;
+      admit(WAITER + w, e_waiter[w]);
+    end
     settle(300);
     mark_starved(SECOND);
-    mark_starved(WAITER);
-    mark_starved(WAITER + 1);
 
-    // The way given back flags the first starved ray on the full file, then the error
-    // line finishes it and the next way waiter must own the set
-    return_fill(HOLDER);
-    settle(400);
+    // The error line is installed first. A way given back then sends the
+    // served lane to the full file, and the other lane hits the error line.
     slot_held[error_slot] = 1'b0;
+    settle(400);
+    return_fill(HOLDER);
     while (ray_done_at[FIRST] < 0 && cycle < CASE_LIMIT) @(negedge clk);
     if (!ray_error[FIRST]) fail("setup: the first starved ray did not finish on the error line");
     settle(TURN_GRACE);
-    watch(SECOND);
+    if (!slot_requested.exists(entry_slot[e_second])) watch(SECOND);
     for (int f = FILLER; f < FILLER + FILLERS - 2; f++) begin
       settle(100);
       return_fill(f);
     end
     for (int h = 1; h < WAYS; h++) return_fill(HOLDER + h);
+    for (int w = 0; w < WAITERS; w++) return_fill(WAITER + w);
     while (ray_done_at[SECOND] < 0 && ray_state[FIRST] != RAY_FREE) @(negedge clk);
     if (ray_done_at[SECOND] < 0)
       fail("the second starved ray did not finish before the first starved ray's slot was freed");

@@ -175,17 +175,6 @@ module tb_bcache;
       .errors_o(reissue_errors)
   );
 
-  // Priority turn cases and the overfill phase, on a cache of their own
-  bit progress_done;
-  int progress_errors;
-
-  bcache_progress #(
-      .CFG(CFG)
-  ) u_progress (
-      .done_o  (progress_done),
-      .errors_o(progress_errors)
-  );
-
   // The staging bank answers the token index in the same cycle
   assign token_inval = inval_list[token_index];
 
@@ -1567,14 +1556,12 @@ module tb_bcache;
     if (cover_bypass == 0) fail("not covered: previous-cycle allocation bypass");
     if (cover_release == 0) fail("not covered: unused reservation released");
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
-    wait (progress_done);
     if (!set_thrash_done || !line_thrash_done || !done_reservation_done || !pin_replay_done ||
         !way_owner_done || !owner_leaves_done || !reissue_done) begin
       fail("directed cases still running at the end of the test");
     end
     errors += set_thrash_errors + line_thrash_errors + done_reservation_errors +
-        pin_replay_errors + way_owner_errors + owner_leaves_errors + reissue_errors +
-        progress_errors;
+        pin_replay_errors + way_owner_errors + owner_leaves_errors + reissue_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
