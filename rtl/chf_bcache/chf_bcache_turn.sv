@@ -183,7 +183,6 @@ module chf_bcache_turn
   logic holder_full_d;
   logic holder_join;
   logic holder_reserved;
-
   logic holder_finish;
 
   assign turn_end = holder_valid_q && (step_end[holder_q] || ray_end[holder_q]);
@@ -239,8 +238,8 @@ module chf_bcache_turn
   // ==========================================================================
 
   // A block of the served lane moves the hold to its set, and the served
-  // lane's allocation there or its decision ends it. The hold is a register, so it reaches
-  // the grant one cycle after the block.
+  // lane's allocation there or its decision ends it. The hold is a
+  // register, so it reaches the grant one cycle after the block.
   logic             hold_valid_q;
   logic             hold_ind_q;
   logic [SET_W-1:0] hold_set_q;
