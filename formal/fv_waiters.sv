@@ -173,7 +173,6 @@ module fv_waiters
       .hold_set_o       (hold_set),
       .wait_lanes_o     (),
       .served_o         (),
-      .protect_o        (),
       .served_pinned_o  (),
       .turn_release_o   (),
       .done_valid_o     (),

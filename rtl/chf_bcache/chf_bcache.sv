@@ -302,7 +302,6 @@ module chf_bcache
   logic                                               turn_end;
   logic        [          15:0]                       turn_count;
   logic        [           1:0]                       served;
-  logic        [     LANES-1:0]                       protect;
   logic                                               turn_release;
   logic                                               done_valid;
   logic        [     RAY_W-1:0]                       done_ray;
@@ -495,7 +494,6 @@ module chf_bcache
       .decided_o          (brick_decided),
       .displaced_o        (brick_displaced),
       .first_lookup_o     (brick_first_lookup),
-      .protect_i          (protect),
       .status_o           (status_out),
       .sample_o           (bank_sample),
       .tag_valid_o        (brick_tag_valid),
@@ -664,7 +662,6 @@ module chf_bcache
       .hold_set_o       (hold_set),
       .wait_lanes_o     (wait_lanes),
       .served_o         (served),
-      .protect_o        (protect),
       .served_pinned_o  (served_pinned),
       .turn_release_o   (turn_release),
       .done_valid_o     (done_valid),

@@ -26,7 +26,6 @@ module chf_bcache_banks
     input  logic [ LANES-1:0][BANKS-1:0][ROW_W-1:0] position_i,
     output logic [ LANES-1:0]                       served_o,
     output logic                                    displaced_o,
-    input  logic [ LANES-1:0]                       protect_i,
     input  logic                                    fill_i,
     input  logic                                    fill_force_i,
     input  logic [ WAY_W-1:0]                       fill_way_i,
@@ -89,12 +88,8 @@ module chf_bcache_banks
   end
 
   // A waiting beat takes a cycle in which no lane reads a sub-bank that it
-  // writes, or any cycle once it is forced, and then those lanes replay. A
-  // protected lane holds off even a forced beat, which then writes in the
-  // next cycle because the protected lane's group has at most one pass with
-  // a protected lane.
-  assign fill_write_o = fill_i && (on_fill_sub_bank & protect_i) == '0 &&
-      (fill_force_i || on_fill_sub_bank == '0);
+  // writes, or any cycle once it is forced, and then those lanes replay
+  assign fill_write_o = fill_i && (fill_force_i || on_fill_sub_bank == '0);
   assign displaced = fill_write_o ? on_fill_sub_bank : '0;
   assign displaced_o = displaced != '0;
 
@@ -262,10 +257,6 @@ module chf_bcache_banks
       end
     end
   end
-
-  a_protected_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (displaced & protect_i) == '0)
-  else $error("chf_bcache_banks fill beat displaced a protected lane");
 
   a_first_lane_served :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -357,18 +357,18 @@ module chf_bcache_mshr
             owner_q[m]    <= reserve_ray_i;
             armed_q[m]    <= 1'b0;
           end
-          // A group that started after the grant uses it or gives it back.
-          // The turn holder keeps its reservation across its groups until
-          // its served lane is decided or the turn ends, and a ray finished
-          // by an error line gives its reservation back.
+          // A group that started after the grant uses it or gives it back,
+          // as does the turn holder at the end of its turn and a ray
+          // finished by an error line
           if (reserved_q[m]) begin
             if (arm_i && owner_q[m] == arm_ray_i) armed_q[m] <= 1'b1;
-            if (end_i && owner_q[m] == end_ray_i && armed_q[m] &&
-                !(turn_valid_i && owner_q[m] == hold_ray_i)) begin
+            if (end_i && owner_q[m] == end_ray_i && armed_q[m]) begin
               reserved_q[m] <= 1'b0;
               armed_q[m]    <= 1'b0;
             end
-            if (turn_release_i && owner_q[m] == hold_ray_i) reserved_q[m] <= 1'b0;
+            if (turn_valid_i && turn_release_i && owner_q[m] == hold_ray_i) begin
+              reserved_q[m] <= 1'b0;
+            end
             if (done_valid_i && owner_q[m] == done_ray_i) reserved_q[m] <= 1'b0;
             if (slot_free_valid_i && owner_q[m] == slot_free_i) reserved_q[m] <= 1'b0;
           end

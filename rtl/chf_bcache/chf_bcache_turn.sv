@@ -65,10 +65,9 @@ module chf_bcache_turn
   // A block, a full file or a lost allocation sets the flag of the ray at
   // either allocation stage, and so does a second fill beat displacement in
   // one step. The flag clears at the READY or DONE write-back of the step
-  // and at the slot's free. The issue of a STEP group also clears it, which
-  // changes nothing where write-backs are seen and ends the step where they
-  // are not. A block in the cycle of that issue belongs to the new step, so
-  // it wins.
+  // and at the slot's free. The issue of a STEP or FINISH group also clears
+  // it, because such a group starts a new step or has no lookup. A block in
+  // the cycle of a STEP issue belongs to the new step, so it wins.
   logic [RAYS-1:0] starved_q;
   logic [RAYS-1:0] displaced_q;
   logic [RAYS-1:0] starved_set;
@@ -88,7 +87,7 @@ module chf_bcache_turn
       displaced_set[ray_i[BRICK]] = 1'b1;
       if (displaced_q[ray_i[BRICK]]) starved_set[ray_i[BRICK]] = 1'b1;
     end
-    if (issue_i && step_i) step_end[ray_i[IND]] = 1'b1;
+    if (issue_i && (step_i || finish_i)) step_end[ray_i[IND]] = 1'b1;
     if (step_end_valid_i) step_end[step_end_i] = 1'b1;
     if (slot_free_valid_i) ray_end[slot_free_i] = 1'b1;
   end

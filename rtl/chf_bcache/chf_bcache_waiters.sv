@@ -59,7 +59,6 @@ module chf_bcache_waiters
     output logic [  RAYS-1:0]            waiting_o,
     output logic [       1:0][LANES-1:0] wait_lanes_o,
     output logic [       1:0]            served_o,
-    output logic [ LANES-1:0]            protect_o,
     output logic [       1:0]            served_pinned_o,
     output logic                         turn_release_o,
     output logic                         done_valid_o,
@@ -172,8 +171,6 @@ module chf_bcache_waiters
   assign turn_end_o     = turn_end;
   assign turn_release_o = turn_release;
   assign served_o       = turn_pass;
-  assign protect_o      = turn_pass[BRICK] ? wait_lanes_o[BRICK] : '0;
-
   // ==========================================================================
   // Records
   // ==========================================================================
