@@ -1269,6 +1269,7 @@ module bcache_progress
   // starved ray behind it must take the way well before the first starved ray's slot is
   // freed.
   task automatic error_line_case();
+    int start;
     int error_slot;
     int error_entry;
     hold_owned_set(HOLDER, WAYS);
@@ -1298,7 +1299,8 @@ module bcache_progress
     slot_held[error_slot] = 1'b0;
     settle(400);
     return_fill(HOLDER);
-    while (ray_done_at[FIRST] < 0 && cycle < CASE_LIMIT) @(negedge clk);
+    start = cycle;
+    while (ray_done_at[FIRST] < 0 && cycle - start < CASE_LIMIT) @(negedge clk);
     if (!ray_error[FIRST]) fail("setup: the first starved ray did not finish on the error line");
     settle(TURN_GRACE);
     if (!slot_requested.exists(entry_slot[e_second])) watch(SECOND);
@@ -1317,6 +1319,7 @@ module bcache_progress
   // Case 7: every ray slot steps on random candidates, most of them on
   // four sets with three lines for every way, under random memory latency
   task automatic overfill_case();
+    int start;
     build_overfill();
     background_on = 1'b1;
     for (int r = 0; r < OVERFILL_RAYS; r++) begin
@@ -1329,7 +1332,8 @@ module bcache_progress
       ray_done_at[r] = -1;
       overfill_step(r);
     end
-    while (cycle < OVERFILL_CYCLES) begin
+    start = cycle;
+    while (cycle - start < OVERFILL_CYCLES) begin
       @(negedge clk);
 
       // A freed slot takes a new ray at once
