@@ -438,6 +438,11 @@ commit_full  Every general ray slot is busy with a 1,000-ray job that still admi
              COMMIT_WAIT less the cycles from the write's acceptance to its response must be
              at most 16. The read of the waiting job's first ray record must precede the
              COMMIT
+cache_turns  Scene ``overfill.scene``, the lattice of ``overlap.scene`` with its 81 bricks on
+             every fourth atlas slot, so that they fall into four cache sets of about 20
+             lines each. Every result must match the model, no turn may last longer than T
+             and no ray step longer than W (interface specification, section 5.4). The
+             test prints the turns taken and needs at least 1,000 in the layout build
 ============ ==============================================================================
 
 ``blend_fillet`` places two spheres 6 world units apart with a margin of 0.16
@@ -458,16 +463,67 @@ then allocate a second MSHR for it. Memory answers every other read of the
 phase after 20 cycles without errors. The phase fails if the cover point
 does not rise in it or if it does not drain within 12,000 cycles.
 
-The unit bench ``dv/unit/owner`` drives chf_bcache_waiters at its ports
-with four cases of ``bcache_owner_case``. Case 9 has an owner whose pass
-group finds the MSHR file full, against a reserved ray that the owner's hold
-blocks, and fails when the owner loses its turn before it allocates in the
-held set (design review, C4). Case 10 has the owner allocate for its
-indirection line, which must keep its turn (G2). Case 11 finishes a flagged
-owner with an error line, which must clear its flag and end its turn (O3),
-and case 12 issues the owner's FINISH in the cycle an MSHR frees, which
-must not be reserved for it (O4). Cases 7 and 8 of the same module run in
-the cache bench and check the stale pick of C5 and the pick at issue of C6.
+The unit bench ``dv/unit/bcache_turn`` runs the priority turn cases of
+``bcache_progress`` (kept with the cache bench in ``dv/unit/bcache``) on one
+cache, which is reset before each case. The cases drive chf_bcache at its
+ports with a ray loop of 96 cycles outside the cache and drive every
+write-back, so the turn probe of the statistics record (interface
+specification, section 5.4) can be checked against them. The bench is
+separate from ``dv/unit/bcache``, so that a failing case does not hide the
+state of the random test there. Held fills take every way of one set (the held
+set) or the whole MSHR file, and the case then gives ways and MSHRs back in
+the order of its row. The following checks apply to every case.
+
+* A turn lands only while none is held, its slot does not change, and it
+  ends within four cycles of the holder's READY or DONE write-back or its
+  slot free, and at no other time.
+* No turn lasts longer than T, and no ray step waits longer than W, both
+  taken from the table of section 5.4 for the build.
+* A slot takes the turn at most once while a ray that the case has made
+  starved waits for it.
+* Where the first starved ray's served lane blocks on the held set, the
+  first way allocated there goes to that ray, and so does the next way of a
+  second starved ray that takes the turn after it.
+* A fill caused by the priority ray is for its served candidate.
+* Every lane returns the bytes of its own brick, and the case drains within
+  60,000 cycles of its last held fill.
+
+The following table lists the cases, with the design review row that each
+one drives.
+
+======================== ==== ============================================================
+Case                     Row  Stimulus
+======================== ==== ============================================================
+``turn_full_file``       C4   The first starved ray blocks on the held set, the file is
+                              then filled and a second ray on the held set and three
+                              others wait for MSHRs, while 20 background rays keep the
+                              file full with fills of 150 to 400 cycles
+``turn_in_flight``       G1   As ``turn_full_file``, with the starved ray 31 cycles from
+                              its wake-up to its issue and two MSHRs freed 10 cycles
+                              apart after each way given back
+``turn_ind_evict``       G2   The starved ray's indirection line is evicted by five new
+                              lines of its set and its refill is held when the way comes
+                              back. The ray may read the line once in its turn. A second
+                              round puts its other lane first, behind a held line
+``turn_one_reservation`` O1   The starved ray waits on the full file and merged on a held
+                              indirection line, and MSHRs free 0 to 9 cycles before its
+                              issue and 30 cycles after it (ten trials, each after a
+                              reset). The MSHR assertion that a ray holds at most one
+                              reservation must not fire
+``turn_ind_thrash``      O2   Background rays take a new line of the starved ray's
+                              indirection set at every step while the file stays full
+``turn_error_line``      O3   The starved ray is finished by an error line and its slot is
+                              freed 5,000 cycles later. Its turn must end at its DONE
+                              write-back, and the next starved ray must take the way
+``turn_two_lanes``       O7   The starved ray's lane on another set waits behind a held
+                              indirection line, which returns with the way of the held
+                              set free before the ray issues again
+``turn_overfill``        \-   Random phase. Up to 128 ray slots (every slot of the layout
+                              build) step on one to four candidates, 80% of them on four
+                              sets with three lines for every way, with fills of 150 to
+                              400 cycles, for 40,000 cycles. At least 1,000 turns must be
+                              taken in the layout build and 20 in the full build
+======================== ==== ============================================================
 
 3.6 Scene-change stress
 -----------------------
@@ -574,6 +630,10 @@ CONFIG), and the throughput ratio only over 4,000 cycles around the commit. The 
 it is measured. In the stripped build the counters are absent, so ``perf`` and
 ``commit_perf`` check correctness only, and the overlap tests check their
 targets from the probe.
+
+Every top-level test ends with ``METRIC turns <n>``, the turns of the
+priority turn that the probe counted from the ``turn_start`` field of the
+cache's statistics record, so ``make perf`` prints the turns of each run.
 
 Before ``perf`` and ``overlap_perf`` report a step rate, they check the mean
 slot occupancy of the steady window against the ray count of CONFIG less one
@@ -818,6 +878,7 @@ Cache model counterexamples C1 to C5        proto_c1 to proto_c5
 Retirement in sequence order                retire_order, stress
 Candidate outside a turned instance's grid  outside_grid
 Many bricks of one cache set                set_thrash
+Priority turn and its bounds T and W        cache_turns, ``dv/unit/bcache`` (turn cases)
 Reservation across an abort with B held     reserve_done
 Commit with every ray slot busy             commit_full
 Slot recycling with fills in flight         invalidate_inflight, stress
@@ -861,6 +922,13 @@ reading below.
   any order across IDs allows. Only random tests use it.
 * The status words of different jobs may be written out of ring order.
   Only RING_HEAD is checked for ring order.
+* The holder of a turn is read from ``turn_slot`` one cycle after
+  ``turn_start``, because the unit shows the new holder's slot from that
+  cycle. The turn counts from the ``turn_start`` cycle.
+* The wait of a ray step is counted from its first issue, or in the cache
+  cases from the return of a fill that the case holds for it. Both come no
+  later than the first cycle in which the ray is starved, so a step within
+  W meets the bound of section 5.4 of the interface specification.
 * A slot whose content has not changed may be named in an invalidate list
   while an epoch that reaches it is live. It only removes the cached copy and
   poisons a fill in flight, so results do not change. The protocol tests use
@@ -946,8 +1014,36 @@ Section 11 gives the coverage status.
 
 The tests of sections 3.5 and 3.6 pass on both builds in ``make test``,
 among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
-``retire_order``, ``commit_full`` and every seed of ``stress``, and the
-owner bench of section 3.5 passes on the full and the layout build.
+``retire_order``, ``commit_full`` and every seed of ``stress``.
+
+The priority turn cases were run by ``scripts/regress.py --unit bcache_turn``
+on seeds 1 to 3 against the cache with the priority turn. The following
+table gives the result of each case and the turns that it took on seed 1
+in the full and the layout build.
+
+======================== ================= ================= ==============
+Case                     Full              Layout            Turns
+======================== ================= ================= ==============
+``turn_full_file``       pass              pass              14 and 6
+``turn_in_flight``       pass              pass              4 and 7
+``turn_ind_evict``       pass              pass              4 and 4
+``turn_one_reservation`` pass              pass              18 and 11
+``turn_ind_thrash``      pass              pass              10 and 11
+``turn_error_line``      pass              pass              4 and 4
+``turn_two_lanes``       pass              pass              1 and 1
+``turn_overfill``        seed 3 only       fails             57 on seed 3
+======================== ================= ================= ==============
+
+The longest turn of the directed cases was 2,741 cycles, far below T.
+``turn_overfill`` stops on the served-lane assertion of chf_bcache
+(``a_served_pinned_decided``) on seeds 1 and 2 of the full build and on
+every seed of the layout build, and these runs are listed in
+``dv/known_failures.list``. Against the way-owner cache that came before
+the priority turn, with the checks of that rule (seed 1), row C4 passed on
+both builds and row G1 on the full build. Row G1 on the layout build, the
+second round of row G2, and rows O3 and O7 failed, the last two as known
+issues of that rule, and the stimulus of rows O1 and O2 did not reach the
+traces of their rows.
 
 10 Formal proofs
 ================

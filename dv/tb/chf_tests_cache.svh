@@ -139,7 +139,6 @@ class chf_cache_turn_test extends chf_scene_test;
     if (min_turns < 0) min_turns = env.config_word[8:0] <= 64 ? 1000 : 1;
 
     // One commit adds W1 to the wait, which W covers many times over here
-    tb_metric("turns", real'(chf_turn_log::turns));
     tb_metric("longest_turn", real'(chf_turn_log::turn_so_far()));
     tb_metric("longest_step", real'(chf_turn_log::longest_step));
     tb_info($sformatf(
