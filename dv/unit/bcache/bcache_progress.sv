@@ -70,7 +70,7 @@ module bcache_progress
   localparam int BRICK_LATENCY_MIN = 150;
   localparam int BRICK_LATENCY_MAX = 400;
 
-  // Sets of the case: the owned brick set, a set whose lines the cases
+  // Sets of the case: the held brick set, a set whose lines the cases
   // evict, and the indirection set of the first starved ray's line
   localparam int HELD_SET = 5;
   localparam int EVICT_SET = 9;
@@ -428,7 +428,7 @@ module bcache_progress
     end
   endtask
 
-  // A background step: one candidate on a slow brick outside the owned
+  // A background step: one candidate on a slow brick outside the held
   // set, and in the indirection-evicting cases on a new line of the
   // first starved ray's indirection set
   task automatic background_step(int r);
@@ -518,7 +518,7 @@ module bcache_progress
     end
   endtask
 
-  // Entries on slots of every set but the owned one, on indirection lines
+  // Entries on slots of every set but the held one, on indirection lines
   // of their own sets, so they stay cached
   task automatic build_pool();
     pool = {};
@@ -942,7 +942,7 @@ module bcache_progress
   endtask
 
   // Holders take every way of the held set with their fills held
-  task automatic hold_owned_set(int first, int count);
+  task automatic hold_set(int first, int count);
     for (int h = 0; h < count; h++) begin
       slot_held[entry_slot[e_holder[h]]] = 1'b1;
       admit(first + h, e_holder[h], -1, -1, -1, 1'b0);
@@ -1059,12 +1059,11 @@ module bcache_progress
   // Cases
   // ==========================================================================
 
-
   // Cases 0 and 1: the first starved ray blocks on its full set, the file is filled,
   // a waiter on the held set joins the full-file mask, and then ways and
   // MSHRs are given back under background pressure
   task automatic full_file_case(bit trains);
-    hold_owned_set(HOLDER, WAYS);
+    hold_set(HOLDER, WAYS);
     wait_requests(WAYS, "the holders");
     if (trains) ray_wake_delay[FIRST] = 31;
     admit(FIRST, e_first);
@@ -1108,7 +1107,7 @@ module bcache_progress
   // indirection cache
   task automatic ind_evict_case();
     int first_entry;
-    hold_owned_set(HOLDER, WAYS);
+    hold_set(HOLDER, WAYS);
     wait_requests(WAYS, "the holders");
     first_entry = fresh_entry(FIRST_IND_SET, fresh_slot(HELD_SET), 1'b1);
     admit(FIRST, first_entry);
@@ -1146,7 +1145,7 @@ module bcache_progress
   task automatic other_line_case(bit way_first);
     int other_entry;
     int line;
-    hold_owned_set(HOLDER, WAYS);
+    hold_set(HOLDER, WAYS);
     wait_requests(WAYS, "the holders");
     admit(SECOND + 1, e_warm);
     settle(300);
@@ -1186,7 +1185,7 @@ module bcache_progress
     int line_entry;
     int merge_entry;
     int line;
-    hold_owned_set(HOLDER, WAYS);
+    hold_set(HOLDER, WAYS);
     wait_requests(WAYS, "the holders");
     line_entry = fresh_entry(FIRST_IND_SET, fresh_slot(EVICT_SET), 1'b1);
     merge_entry = line_entry + 1;
@@ -1237,7 +1236,7 @@ module bcache_progress
   // while the first starved ray waits on a full file
   task automatic ind_thrash_case();
     int first_entry;
-    hold_owned_set(HOLDER, WAYS);
+    hold_set(HOLDER, WAYS);
     wait_requests(WAYS, "the holders");
     first_entry = fresh_entry(FIRST_IND_SET, fresh_slot(HELD_SET), 1'b1);
     ray_wake_delay[FIRST] = 31;
@@ -1272,7 +1271,7 @@ module bcache_progress
     int start;
     int error_slot;
     int error_entry;
-    hold_owned_set(HOLDER, WAYS);
+    hold_set(HOLDER, WAYS);
     wait_requests(WAYS, "the holders");
     error_slot = fresh_slot(EVICT_SET);
     slot_held[error_slot] = 1'b1;
