@@ -1038,7 +1038,11 @@ The longest turn of the directed cases was 2,741 cycles, far below T.
 ``turn_overfill`` stops on the served-lane assertion of chf_bcache
 (``a_served_pinned_decided``) on seeds 1 and 2 of the full build and on
 every seed of the layout build, and these runs are listed in
-``dv/known_failures.list``. Against the way-owner cache that came before
+``dv/known_failures.list``. The top-level test ``cache_turns`` stops on the
+same assertion in the full build (near cycle 27,200) and in the layout
+build (near cycle 8,600), before its results are checked, so its turn count
+is not yet measured. It was not run on the stripped build. Against the
+way-owner cache that came before
 the priority turn, with the checks of that rule (seed 1), row C4 passed on
 both builds and row G1 on the full build. Row G1 on the layout build, the
 second round of row G2, and rows O3 and O7 failed, the last two as known
