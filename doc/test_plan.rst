@@ -1041,7 +1041,11 @@ every seed of the layout build, and these runs are listed in
 ``dv/known_failures.list``. The top-level test ``cache_turns`` stops on the
 same assertion in the full build (near cycle 27,200) and in the layout
 build (near cycle 8,600), before its results are checked, so its turn count
-is not yet measured. It was not run on the stripped build. Against the
+is not yet measured. It was not run on the stripped build. ``make perf``
+on the full build (seed 1, the same merged tree) passed all seven runs with
+every target met, and they took the following turns: none in ``perf``,
+``commit_perf`` and the two ``commit_many_jobs`` tests, 26 in ``scene`` on
+``perf.scene`` and 9 in each of ``overlap_perf`` and ``overlap_commit``. Against the
 way-owner cache that came before
 the priority turn, with the checks of that rule (seed 1), row C4 passed on
 both builds and row G1 on the full build. Row G1 on the layout build, the
