@@ -25,6 +25,7 @@ module chf_bcache_banks
     input  logic [ LANES-1:0][BANKS-1:0][ROW_W-1:0] row_i,
     input  logic [ LANES-1:0][BANKS-1:0][ROW_W-1:0] position_i,
     output logic [ LANES-1:0]                       served_o,
+    output logic                                    displaced_o,
     input  logic                                    fill_i,
     input  logic                                    fill_force_i,
     input  logic [ WAY_W-1:0]                       fill_way_i,
@@ -89,7 +90,8 @@ module chf_bcache_banks
   // A waiting beat takes a cycle in which no lane reads a sub-bank that it
   // writes, or any cycle once it is forced, and then those lanes replay
   assign fill_write_o = fill_i && (fill_force_i || on_fill_sub_bank == '0);
-  assign displaced    = fill_write_o ? on_fill_sub_bank : '0;
+  assign displaced = fill_write_o ? on_fill_sub_bank : '0;
+  assign displaced_o = displaced != '0;
 
   // Each sub-bank holds two copies, so it serves two entries per cycle. The
   // first served lane of an entry takes copy 0, the first of another entry
