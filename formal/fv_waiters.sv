@@ -44,6 +44,9 @@ module fv_waiters
     input logic                         ray_done_valid_i,
     input logic [ RAY_W-1:0]            ray_done_i,
     input logic                         way_held_i,
+    input logic                         ahead_pass_i,
+    input logic                         ahead_first_i,
+    input logic [ RAY_W-1:0]            ahead_ray_i,
     input logic                         step_end_valid_i,
     input logic [ RAY_W-1:0]            step_end_i
 );
@@ -122,6 +125,7 @@ module fv_waiters
   logic             hold_ind;
   logic [SET_W-1:0] hold_set;
   logic [RAY_W-1:0] hold_ray;
+  logic             turn_valid;
 
   chf_bcache_waiters #(
       .CFG(CFG)
@@ -157,6 +161,10 @@ module fv_waiters
       .way_free_held_i  (way_free && way_held_i),
       .reserve_i        (reserve_i),
       .pick_reserved_i  (reserved_q[pick]),
+      .holder_reserved_i(turn_valid && reserved_q[hold_ray]),
+      .ahead_pass_i     (ahead_pass_i),
+      .ahead_first_i    (ahead_first_i),
+      .ahead_ray_i      (ahead_ray_i),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i),
       .ray_done_valid_i (ray_done_valid_i),
@@ -164,6 +172,8 @@ module fv_waiters
       .step_end_valid_i (step_end_valid_i),
       .step_end_i       (step_end_i),
       .full_waiting_o   (),
+      .request_o        (),
+      .served_ahead_o   (),
       .pick_valid_o     (pick_valid),
       .pick_o           (pick),
       .pinned_o         (pinned),
@@ -178,7 +188,7 @@ module fv_waiters
       .done_valid_o     (),
       .done_ray_o       (),
       .hold_ray_o       (hold_ray),
-      .turn_valid_o     (),
+      .turn_valid_o     (turn_valid),
       .turn_start_o     (),
       .turn_end_o       (),
       .turn_count_o     (),

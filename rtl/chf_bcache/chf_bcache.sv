@@ -297,6 +297,10 @@ module chf_bcache
   logic                                               brick_first_lookup;
   logic        [           1:0]                       served_pinned;
   logic                                               pick_reserved;
+  logic                                               holder_reserved;
+  logic                                               turn_request;
+  logic                                               served_ahead;
+  logic                                               turn_ahead;
   logic                                               turn_valid;
   logic                                               turn_start;
   logic                                               turn_end;
@@ -586,6 +590,7 @@ module chf_bcache
       .reserve_open_o     (reserve_open),
       .check_ray_i        (pick),
       .check_reserved_o   (pick_reserved),
+      .holder_reserved_o  (holder_reserved),
       .slot_free_valid_i  (slot_free_valid_i),
       .slot_free_i        (slot_free_i[RAY_W-1:0]),
       .brick_free_i       (brick_free),
@@ -646,6 +651,10 @@ module chf_bcache
       .way_free_held_i  (way_free_held),
       .reserve_i        (reserve),
       .pick_reserved_i  (pick_reserved),
+      .holder_reserved_i(holder_reserved),
+      .ahead_pass_i     (valid_brick && carry_brick.side.kind != PASS_TOKEN),
+      .ahead_first_i    (carry_brick.side.group_first),
+      .ahead_ray_i      (carry_brick.side.slot[RAY_W-1:0]),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i[RAY_W-1:0]),
       .ray_done_valid_i (ray_done_valid),
@@ -653,6 +662,8 @@ module chf_bcache
       .step_end_valid_i (step_end_valid),
       .step_end_i       (writeback_i.slot[RAY_W-1:0]),
       .full_waiting_o   (full_waiting),
+      .request_o        (turn_request),
+      .served_ahead_o   (turn_ahead),
       .pick_valid_o     (pick_valid),
       .pick_o           (pick),
       .pinned_o         (pinned),
@@ -679,6 +690,10 @@ module chf_bcache
   // Fills
   // ==========================================================================
 
+  // A brick beat does not count the cycle before the served lane's bank
+  // read as a wait, so it is never forced over the served lane
+  assign served_ahead = turn_ahead && entry_status[0].state == STATE_BRICK;
+
   chf_bcache_fill #(
       .CFG(CFG)
   ) u_fill (
@@ -695,6 +710,7 @@ module chf_bcache
       .mshr_key_i           (mshr_key),
       .mshr_way_i           (mshr_way),
       .poison_i             (poison),
+      .served_ahead_i       (served_ahead),
       .fill_offer_o         (fill_offer),
       .fill_force_o         (fill_force),
       .fill_way_o           (fill_way),
@@ -864,6 +880,23 @@ module chf_bcache
       served[REQ_BRICK] && carry_bank.side.group_first && served_pinned[REQ_BRICK] &&
           brick_first_lookup |-> brick_decided)
   else $error("chf_bcache served lane on its pinned line was not decided");
+
+  // A beat is never forced in the cycle of the served lane's bank read
+  a_served_beat_unforced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) served_ahead |=> !fill_force)
+  else $error("chf_bcache fill beat forced over the served lane");
+
+  // While the holder's request is up, a free MSHR is reserved for it in the
+  // same cycle, unless the holder leaves in that cycle
+  a_holder_request_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      turn_request && reserve_open && !(slot_free_valid_i && slot_free_i[RAY_W-1:0] == hold_ray) &&
+          !(group_start && carry_read.side.kind == PASS_FINISH && ray_read == hold_ray) &&
+          !(done_valid && done_ray == hold_ray) |-> reserve && pick == hold_ray)
+  else $error("chf_bcache free MSHR not reserved for the holder's request");
+
+  c_holder_request_served :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) turn_request && reserve);
 
   c_served_pinned_decided :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -27,6 +27,7 @@ module chf_bcache_fill
     input  logic         [    MSHRS-1:0][     LINE_W-1:0] mshr_key_i,
     input  logic         [    MSHRS-1:0][ENTRY_WAY_W-1:0] mshr_way_i,
     input  logic         [    MSHRS-1:0]                  poison_i,
+    input  logic                                          served_ahead_i,
     output logic                                          fill_offer_o,
     output logic                                          fill_force_o,
     output logic         [    WAY_W-1:0]                  fill_way_o,
@@ -132,12 +133,16 @@ module chf_bcache_fill
   assign brick_install_way_o = mshr_way_i[fill_index][WAY_W-1:0];
   assign brick_install_error_o = mshr_error_i[fill_index] || fill_head_q.error;
 
+  // Only a cycle in which the beat was offered and blocked counts as a wait,
+  // and the cycle before the served lane's bank read never does. A forced
+  // beat is then never in that lane's cycle, and it still writes within
+  // three cycles of its first offer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_wait_q <= '0;
     end else if (fill_pop || !fill_head_valid_q) begin
       fill_wait_q <= '0;
-    end else if (!fill_force_o) begin
+    end else if (fill_offer_o && !fill_force_o && !served_ahead_i) begin
       fill_wait_q <= fill_wait_q + 1'b1;
     end
   end

@@ -70,6 +70,7 @@ module chf_bcache_mshr
     output logic                                              reserve_open_o,
     input  logic        [         RAY_W-1:0]                  check_ray_i,
     output logic                                              check_reserved_o,
+    output logic                                              holder_reserved_o,
     input  logic                                              slot_free_valid_i,
     input  logic        [         RAY_W-1:0]                  slot_free_i,
     input  logic                                              brick_free_i,
@@ -299,6 +300,15 @@ module chf_bcache_mshr
   end
 
   assign check_reserved_o = check_by != '0;
+
+  // Reservation of the turn holder
+  logic [MSHRS-1:0] holder_by;
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_holder_by
+    assign holder_by[m] = reserved_q[m] && owner_q[m] == hold_ray_i;
+  end
+
+  assign holder_reserved_o = turn_valid_i && holder_by != '0;
 
   // MSHRs whose way lies in the held set
   for (genvar m = 0; m < MSHRS; m++) begin : g_in_hold

@@ -31,7 +31,13 @@ module chf_bcache_turn
     input  logic [       1:0][SET_W-1:0] block_set_i,
     input  logic                         reserve_i,
     input  logic [ RAY_W-1:0]            pick_i,
-    input  logic                         pick_reserved_i,
+    input  logic                         holder_reserved_i,
+    input  logic                         take_full_i,
+    input  logic                         done_valid_i,
+    input  logic [ RAY_W-1:0]            done_ray_i,
+    input  logic                         ahead_pass_i,
+    input  logic                         ahead_first_i,
+    input  logic [ RAY_W-1:0]            ahead_ray_i,
     input  logic                         slot_free_valid_i,
     input  logic [ RAY_W-1:0]            slot_free_i,
     input  logic                         step_end_valid_i,
@@ -44,7 +50,13 @@ module chf_bcache_turn
     output logic                         served_done_o,
     output logic                         turn_release_o,
     output logic                         turn_end_o,
-    output logic                         holder_full_o,
+    output logic                         request_o,
+    output logic                         request_next_o,
+    output logic [ RAY_W-1:0]            holder_next_o,
+    output logic                         holder_waiting_o,
+    output logic                         holder_joined_o,
+    output logic                         holder_return_o,
+    output logic                         served_ahead_o,
     output logic                         hold_valid_o,
     output logic                         hold_ind_o,
     output logic [ SET_W-1:0]            hold_set_o,
@@ -178,10 +190,6 @@ module chf_bcache_turn
   // the first pass carries the lowest pending candidate, the served lane,
   // and no other lane of a turn group may wait.
   logic armed_q;
-  logic holder_full_q;
-  logic holder_full_d;
-  logic holder_join;
-  logic holder_reserved;
   logic holder_finish;
 
   assign turn_end = holder_valid_q && (step_end[holder_q] || ray_end[holder_q]);
@@ -199,22 +207,16 @@ module chf_bcache_turn
   assign served_done_o = turn_pass_o[BRICK] && brick_first_i && decided_i;
   assign turn_release_o = served_done_o || turn_end || holder_finish;
 
-  // The next freed MSHR goes to a holder whose served lane met a full file,
-  // unless it already holds a reservation
-  assign holder_join = (join_i & turn_pass_o) != '0;
-  assign holder_reserved = holder_valid_q && pick_i == holder_q && pick_reserved_i;
-  assign holder_full_d = holder_valid_q && !turn_release_o && (holder_full_q || holder_join) &&
-      !(reserve_i && pick_i == holder_q) && !holder_reserved;
-  assign holder_full_o = holder_full_q && !holder_reserved;
+  // The served lane reaches the bank stage in the next cycle
+  assign served_ahead_o = holder_valid_q && armed_q && ahead_pass_i && ahead_first_i &&
+      ahead_ray_i == holder_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       holder_valid_q <= 1'b0;
       holder_q       <= '0;
       armed_q        <= 1'b0;
-      holder_full_q  <= 1'b0;
     end else begin
-      holder_full_q <= holder_full_d;
       if (take) begin
         holder_valid_q <= 1'b1;
         holder_q       <= pick_q;
@@ -225,6 +227,47 @@ module chf_bcache_turn
       end else if (issue_i && ray_i[IND] == holder_q) begin
         armed_q <= holder_valid_q && !finish_i;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Full-file request
+  // ==========================================================================
+
+  // The holder waits on a full file from a join of any of its passes, or
+  // from the take of a ray that was in the full-file mask, and never joins
+  // the mask itself. The request is a level, so an MSHR that is already free
+  // when the wait starts goes to the holder too. The wait ends at the grant,
+  // the served lane's decision, a FINISH issue, an error finish and the end
+  // of the turn.
+  logic full_wait_q;
+  logic full_wait_d;
+  logic holder_join;
+  logic holder_grant;
+  logic holder_done;
+
+  assign holder_join = holder_valid_q && !turn_end &&
+      ((join_i[BRICK] && ray_i[BRICK] == holder_q) || (join_i[IND] && ray_i[IND] == holder_q));
+  assign holder_grant = holder_valid_q && reserve_i && pick_i == holder_q;
+  assign holder_done = holder_valid_q && done_valid_i && done_ray_i == holder_q;
+
+  assign full_wait_d = take ? take_full_i : holder_valid_q && (full_wait_q || holder_join) &&
+      !holder_grant && !turn_release_o && !holder_done;
+
+  assign request_o = holder_valid_q && full_wait_q && !holder_reserved_i;
+  assign request_next_o = full_wait_d && !(holder_valid_q && holder_reserved_i);
+  assign holder_next_o = take ? pick_q : holder_q;
+  assign holder_waiting_o = holder_valid_q && full_wait_q;
+  assign holder_joined_o = holder_join && full_wait_d;
+
+  // A holder still waiting when its turn ends goes back to the mask
+  assign holder_return_o = turn_end && full_wait_q && !holder_reserved_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_wait_q <= 1'b0;
+    end else begin
+      full_wait_q <= full_wait_d;
     end
   end
 
@@ -384,7 +427,7 @@ module chf_bcache_turn
   f_holder_starved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(holder_valid_q && !starved_q[holder_q]) && !(hold_valid_q && !holder_valid_q) &&
-      !(holder_full_q && !holder_valid_q) && !(armed_q && !holder_valid_q));
+      !(full_wait_q && !holder_valid_q) && !(armed_q && !holder_valid_q));
 
   // Only the served lane of a turn group may wait, so the holder's records
   // and its reservation are taken for one lane
@@ -397,7 +440,32 @@ module chf_bcache_turn
 
   // A holder that holds a reservation is not offered another
   f_holder_one_reservation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(holder_full_o && holder_reserved));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_o && holder_reserved_i));
+
+  // The request starts only at a join of the holder or a take, and each of
+  // its ends clears it in the next cycle
+  logic wait_was_q;
+  logic wait_cause_q;
+  logic wait_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_was_q   <= 1'b0;
+      wait_cause_q <= 1'b0;
+      wait_end_q   <= 1'b0;
+    end else begin
+      wait_was_q   <= full_wait_q;
+      wait_cause_q <= holder_join || take;
+      wait_end_q   <= full_wait_q && (holder_grant || turn_release_o || holder_done);
+    end
+  end
+
+  f_request_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(full_wait_q && !wait_was_q && !wait_cause_q));
+
+  f_request_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wait_end_q && full_wait_q));
 
   f_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -415,12 +483,28 @@ module chf_bcache_turn
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold_drop_o && hold_valid_d);
 
   c_holder_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) holder_full_q && reserve_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) request_o && reserve_i);
+
+  c_take_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take && take_full_i);
 
   c_served_done :
   cover property (@(posedge clk_i) disable iff (!rst_ni) served_done_o && hold_valid_q);
 
 `ifndef CHF_FORMAL
+  a_request_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(full_wait_q && !wait_was_q && !wait_cause_q))
+  else $error("chf_bcache_turn holder request set without a join or a take");
+
+  a_request_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wait_end_q && full_wait_q))
+  else $error("chf_bcache_turn holder request outlived its grant, decision or turn");
+
+  a_request_unreserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(request_o && holder_reserved_i))
+  else $error("chf_bcache_turn holder request while it holds a reservation");
+
   for (genvar r = 0; r < RAYS; r++) begin : g_turn_bound
     a_turn_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

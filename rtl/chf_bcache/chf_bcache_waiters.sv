@@ -46,6 +46,10 @@ module chf_bcache_waiters
     input  logic                         way_free_held_i,
     input  logic                         reserve_i,
     input  logic                         pick_reserved_i,
+    input  logic                         holder_reserved_i,
+    input  logic                         ahead_pass_i,
+    input  logic                         ahead_first_i,
+    input  logic [ RAY_W-1:0]            ahead_ray_i,
     input  logic                         slot_free_valid_i,
     input  logic [ RAY_W-1:0]            slot_free_i,
     input  logic                         ray_done_valid_i,
@@ -53,6 +57,8 @@ module chf_bcache_waiters
     input  logic                         step_end_valid_i,
     input  logic [ RAY_W-1:0]            step_end_i,
     output logic                         full_waiting_o,
+    output logic                         request_o,
+    output logic                         served_ahead_o,
     output logic                         pick_valid_o,
     output logic [ RAY_W-1:0]            pick_o,
     output logic [ MSHRS-1:0]            pinned_o,
@@ -116,10 +122,16 @@ module chf_bcache_waiters
   logic             served_done;
   logic             turn_release;
   logic             turn_end;
-  logic             holder_full;
+  logic             request;
+  logic             request_next;
+  logic [RAY_W-1:0] holder_next;
+  logic             holder_waiting;
+  logic             holder_joined;
+  logic             holder_return;
   logic             hold_drop;
   logic             take;
   logic [RAY_W-1:0] take_ray;
+  logic             take_full;
   logic [RAY_W-1:0] pick_q;
 
   chf_bcache_turn #(
@@ -142,7 +154,13 @@ module chf_bcache_waiters
       .block_set_i      (block_set_i),
       .reserve_i        (reserve_i),
       .pick_i           (pick_q),
-      .pick_reserved_i  (pick_reserved_i),
+      .holder_reserved_i(holder_reserved_i),
+      .take_full_i      (take_full),
+      .done_valid_i     (done_valid_q),
+      .done_ray_i       (done_ray_q),
+      .ahead_pass_i     (ahead_pass_i),
+      .ahead_first_i    (ahead_first_i),
+      .ahead_ray_i      (ahead_ray_i),
       .slot_free_valid_i(slot_free_valid_i),
       .slot_free_i      (slot_free_i),
       .step_end_valid_i (step_end_valid_i),
@@ -155,7 +173,13 @@ module chf_bcache_waiters
       .served_done_o    (served_done),
       .turn_release_o   (turn_release),
       .turn_end_o       (turn_end),
-      .holder_full_o    (holder_full),
+      .request_o        (request),
+      .request_next_o   (request_next),
+      .holder_next_o    (holder_next),
+      .holder_waiting_o (holder_waiting),
+      .holder_joined_o  (holder_joined),
+      .holder_return_o  (holder_return),
+      .served_ahead_o   (served_ahead_o),
       .hold_valid_o     (hold_valid_o),
       .hold_ind_o       (hold_ind_o),
       .hold_set_o       (hold_set_o),
@@ -165,12 +189,20 @@ module chf_bcache_waiters
       .turn_count_o     (turn_count_o)
   );
 
-  assign hold_ray_o     = holder;
-  assign turn_valid_o   = holder_valid;
-  assign turn_start_o   = take;
-  assign turn_end_o     = turn_end;
+  assign hold_ray_o = holder;
+  assign turn_valid_o = holder_valid;
+  assign turn_start_o = take;
+  assign turn_end_o = turn_end;
   assign turn_release_o = turn_release;
-  assign served_o       = turn_pass;
+  assign served_o = turn_pass;
+  assign request_o = request;
+
+  // A ray in the full-file mask that takes the turn leaves the mask and
+  // waits on the holder's request instead, unless it is granted a
+  // reservation in that cycle
+  assign take_full = take && full_q[take_ray] && !(reserve_i && pick_q == take_ray) &&
+      !freed[take_ray] && !finished[take_ray];
+
   // ==========================================================================
   // Records
   // ==========================================================================
@@ -217,7 +249,8 @@ module chf_bcache_waiters
       .stage_wake_o     (stage_wake)
   );
 
-  assign waiting_o = full_q | way_q | held[BRICK] | held[IND];
+  assign waiting_o = full_q | way_q | held[BRICK] | held[IND] |
+      (holder_waiting ? RAYS'(1) << holder : '0);
 
   for (genvar c = 0; c < CACHES; c++) begin : g_served_pinned
     assign served_pinned_o[c] = kept[c] && held[c][holder] && filled_i[target[c][holder]];
@@ -227,9 +260,9 @@ module chf_bcache_waiters
   // ==========================================================================
 
   // The pick is registered to keep the slot search out of the grant path,
-  // so it is checked against the mask again before it is used. A holder
-  // whose served lane met a full file takes the next reservation ahead of
-  // the round-robin, and the pointer stays where it was.
+  // so it is checked against the mask again before it is used. The holder's
+  // request takes every reservation ahead of the round-robin, and the
+  // pointer stays where it was.
   logic [RAY_W-1:0] pointer_q;
   logic             pick_gone;
   logic             pick_any_q;
@@ -265,12 +298,8 @@ module chf_bcache_waiters
       .index_o(pick)
   );
 
-  // The flag is taken from this cycle's join, so a holder that meets the
-  // full file is picked in the next cycle
-  logic holder_join;
-
-  assign holder_join = (join_i & turn_pass) != '0 && !turn_end;
-
+  // The pick follows the request of the next cycle, so a holder that meets
+  // the full file is picked in the cycle in which its request rises
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pointer_q     <= '0;
@@ -278,10 +307,9 @@ module chf_bcache_waiters
       pick_any_q    <= 1'b0;
       pick_holder_q <= 1'b0;
     end else begin
-      pick_holder_q <= holder_valid && (holder_full || holder_join) && !turn_end;
-      pick_q        <= holder_valid && (holder_full || holder_join) ? holder :
-          found_above ? pick_above : pick;
-      pick_any_q <= found_any;
+      pick_holder_q <= request_next;
+      pick_q        <= request_next ? holder_next : found_above ? pick_above : pick;
+      pick_any_q    <= found_any;
       if (reserve_i && !pick_holder_q) pointer_q <= pick_q == RAY_W'(RAYS - 1) ? '0 : pick_q + 1'b1;
     end
   end
@@ -292,11 +320,11 @@ module chf_bcache_waiters
   assign pick_gone = (issue_i && finish_i && ray_i[IND] == pick_q) || finished[pick_q] ||
       pick_reserved_i;
 
-  assign full_waiting_o = full_q != '0 || holder_full;
+  assign full_waiting_o = full_q != '0 || request;
   assign pick_o = pick_q;
 
   assign pick_valid_o = !freed[pick_q] && !pick_gone &&
-      ((pick_holder_q && holder_full && holder == pick_q) || (pick_any_q && full_q[pick_q]));
+      ((pick_holder_q && request && holder == pick_q) || (pick_any_q && full_q[pick_q]));
 
   // ==========================================================================
   // Wake-ups
@@ -374,9 +402,11 @@ module chf_bcache_waiters
   // leaves both for good.
   always_comb begin
     full_d = full_q;
+    if (holder_return) full_d[holder] = 1'b1;
+    if (take_full) full_d[take_ray] = 1'b0;
     if (issue_i) full_d[ray_i[IND]] = 1'b0;
     for (int unsigned c = 0; c < CACHES; c++) begin
-      if (join_i[c]) full_d[ray_i[c]] = 1'b1;
+      if (join_i[c] && !(holder_joined && ray_i[c] == holder)) full_d[ray_i[c]] = 1'b1;
     end
     if (reserve_i) full_d[pick_q] = 1'b0;
     full_d &= ~freed & ~finished;
@@ -429,6 +459,14 @@ module chf_bcache_waiters
 
   // A ray in the full-file mask never holds a reservation, so the pick is
   // never held up by one
+  a_reserve_unheld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_i |-> !pick_reserved_i)
+  else $error("chf_bcache_waiters second reservation for one ray");
+
+  a_holder_out_of_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(holder_waiting && full_q[holder]))
+  else $error("chf_bcache_waiters holder both in the full-file mask and on its request");
+
   a_pick_unreserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_any_q && full_q[pick_q] && !pick_holder_q |-> !pick_reserved_i)
@@ -524,7 +562,7 @@ module chf_bcache_waiters
 
   f_holder_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(pick_holder_q && holder_full && (!holder_valid || pick_q != holder)));
+      !(pick_holder_q && request && (!holder_valid || pick_q != holder)));
 
   f_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pointer_q < RAY_W'(RAYS));
