@@ -21,14 +21,14 @@ module bcache_scenario
   // 2: reservations for rays of an aborted job that stay done
   // 3: a lane on a pinned line replays for a third sub-bank entry
   // 4: a ray waiting for a way against later misses on its set
-  // 5: a miss on the set of a way owner in the cycle its turn ends
+  // 5: claimers on the held set around the turn end of a leaving holder
   // 6: a ray with a live brick record whose next group waits on another brick
   localparam int SET_THRASH = 0;
   localparam int LINE_THRASH = 1;
   localparam int DONE_RESERVATION = 2;
   localparam int PIN_REPLAY = 3;
   localparam int WAY_OWNER = 4;
-  localparam int OWNER_LEAVES = 5;
+  localparam int HOLDER_LEAVES = 5;
   localparam int REISSUE = 6;
 
   localparam int RAYS = int'(ray_slots(CFG));
@@ -83,14 +83,23 @@ module bcache_scenario
   localparam int OWNER_RELEASE_DELAY = 1000;
   localparam int OWNER_RELEASE_GAP = 600;
 
-  // Leaving-owner case: holders take every way of indirection set 0, the
-  // owner blocks there and stays in flight while the fills return, then
-  // finishes, and the claimer misses the set as the owner's turn ends
+  // Leaving-holder case: fills held for every way of indirection set 0, the
+  // priority ray blocks there and is aborted once the ways are back, and one
+  // claimer a cycle looks up the held set around its FINISH pass
   localparam int LEAVE_HOLDERS = CFG.ind_ways;
-  localparam int LEAVE_CLAIMER = 0;
   localparam int LEAVE_OWNER = LEAVE_HOLDERS + 1;
-  localparam int LEAVE_RAYS = LEAVE_OWNER + 1;
+  localparam int LEAVE_CLAIMER = LEAVE_OWNER + 1;
+  localparam int LEAVE_EARLY = 4;
+  localparam int LEAVE_LATE = 5;
+  localparam int LEAVE_CLAIMERS = LEAVE_EARLY + LEAVE_LATE;
+  localparam int LEAVE_RAYS = LEAVE_CLAIMER + LEAVE_CLAIMERS;
   localparam int LEAVE_RETURN_AT = RELEASE_AT + 500;
+  localparam int LEAVE_FINISH_AT = LEAVE_RETURN_AT + 20;
+
+  // A pass reaches the line allocation stage in the cycle that the bench
+  // sees three cycles after its issue, and the turn ends there for a FINISH
+  localparam int LEAVE_LOOKUP = 3;
+  localparam int LEAVE_WAKE_SLACK = 2;
 
   // Reissue case: one ray whose groups after the first are two passes, the
   // first on entry 16 and the second on entry 0, each on its own indirection
@@ -119,6 +128,8 @@ module bcache_scenario
   logic          [      RAYS-1:0] wake_mask;
   logic                           slot_free_valid;
   slot_t                          slot_free;
+  logic                           writeback_valid;
+  writeback_t                     writeback;
   logic          [           1:0] rd_req_valid;
   logic          [           1:0] rd_req_ready;
   mem_rd_req_t   [           1:0] rd_req;
@@ -147,6 +158,8 @@ module bcache_scenario
       .wake_mask_o       (wake_mask),
       .slot_free_valid_i (slot_free_valid),
       .slot_free_i       (slot_free),
+      .writeback_valid_i (writeback_valid),
+      .writeback_i       (writeback),
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_ready_i    (rd_req_ready),
       .rd_req_o          (rd_req),
@@ -195,7 +208,7 @@ module bcache_scenario
         return BLOCKED_INDEX;
       end
       WAY_OWNER: return r;
-      OWNER_LEAVES: return r == LEAVE_CLAIMER ? 256 * LEAVE_RAYS : 256 * r;
+      HOLDER_LEAVES: return 256 * r;
       default: return r < HOLDERS ? 8 * r : 8 * ((r - HOLDERS) / 7) + 1 + (r - HOLDERS) % 7;
     endcase
   endfunction
@@ -204,7 +217,7 @@ module bcache_scenario
   function automatic int entry_slot(int index);
     unique case (SCENARIO)
       SET_THRASH: return CFG.cache_sets * (index + 1);
-      LINE_THRASH, OWNER_LEAVES: return index / 256 + 1;
+      LINE_THRASH, HOLDER_LEAVES: return index / 256 + 1;
       REISSUE: return index / 16 + 1;
       PIN_REPLAY: begin
         // Sets WAYS-1 and 2*WAYS-1 put the first way of each on the sub-bank
@@ -285,6 +298,11 @@ module bcache_scenario
       response.beats = 1;
       response.slot  = 0;
       line_requests++;
+      if (SCENARIO == HOLDER_LEAVES) begin
+        int k;
+        k = int'((request.addr - TABLE_BASE) >> 9) - LEAVE_CLAIMER;
+        if (k >= 0 && k < LEAVE_CLAIMERS && claimer_read[k] < 0) claimer_read[k] = cycle;
+      end
       response.ready = cycle + IND_LATENCY;
     end
     responses[port].push_back(response);
@@ -302,16 +320,20 @@ module bcache_scenario
     RAY_DONE
   } ray_state_e;
 
-  ray_state_e ray_state      [RAYS];
-  bit         ray_flag       [RAYS];
-  bit         ray_served     [RAYS];
-  bit         ray_park       [RAYS];
-  bit         ray_abort      [RAYS];
-  bit         ray_used       [RAYS];
-  int         ray_return     [RAYS];
-  int         ray_free       [RAYS];
-  int         ray_done       [RAYS];
+  ray_state_e ray_state      [          RAYS];
+  bit         ray_flag       [          RAYS];
+  bit         ray_served     [          RAYS];
+  bit         ray_park       [          RAYS];
+  bit         ray_abort      [          RAYS];
+  bit         ray_used       [          RAYS];
+  int         ray_return     [          RAYS];
+  int         ray_free       [          RAYS];
+  int         ray_done       [          RAYS];
+  int         ray_issue_at   [          RAYS];
   int         pointer;
+
+  // Write-backs of the leaving-holder case, one a cycle
+  writeback_t back_queue     [             $];
 
   // Pin case: the ray's pass after its wake-up carries the two lines that
   // take both entries of the sub-bank ahead of the pinned line
@@ -319,13 +341,13 @@ module bcache_scenario
   bit         pin_woken;
   bit         pin_checked;
   bit         pin_admitted;
-  int         issued_index   [RAYS] [LANES];
+  int         issued_index   [          RAYS] [LANES];
 
   // Two-pass groups: lanes of the second pass, the outcome of the first and
   // the ray whose second pass issues in the next cycle
-  int         issued_second  [RAYS] [LANES];
-  bit         first_served   [RAYS];
-  bit         first_park     [RAYS];
+  int         issued_second  [          RAYS] [LANES];
+  bit         first_served   [          RAYS];
+  bit         first_park     [          RAYS];
   int         second_ray;
 
   // Reissue case: groups issued by the ray and those issued while its brick
@@ -333,18 +355,21 @@ module bcache_scenario
   int         reissue_step;
   int         reissue_groups;
 
-  // Leaving-owner case: stage times of a probe pass, the owner's finish
-  // issue and the cycles in which the claimer looked up and a turn ended
-  int         probe_ind;
-  int         probe_brick;
-  int         finish_at;
-  int         claimer_at;
+  // Leaving-holder case: the turn seen at the probe, the holder's finish
+  // issue, and each claimer's issues, wake-up and line read
+  bit         turn_held;
+  int         turn_slot;
   int         turn_end_at;
+  int         finish_at;
+  int         claimer_issue  [LEAVE_CLAIMERS];
+  int         claimer_again  [LEAVE_CLAIMERS];
+  int         claimer_woken  [LEAVE_CLAIMERS];
+  int         claimer_read   [LEAVE_CLAIMERS];
 
   function automatic int return_delay(int r);
     if (SCENARIO == PIN_REPLAY && r == PIN_RAY && pin_step == 1) return 300;
     if (SCENARIO == PIN_REPLAY && r == PIN_BLOCKED) return 20;
-    if (SCENARIO == OWNER_LEAVES && r == LEAVE_OWNER && !ray_abort[r]) begin
+    if (SCENARIO == HOLDER_LEAVES && r == LEAVE_OWNER && !ray_abort[r]) begin
       return LEAVE_RETURN_AT - cycle;
     end
     return $urandom_range(return_min, return_max);
@@ -410,10 +435,11 @@ module bcache_scenario
   task automatic admit(int first, int count);
     for (int r = first; r < first + count; r++) begin
       ray_state[r] = RAY_READY;
-      ray_used[r]  = 1'b0;
+      ray_used[r] = 1'b0;
       ray_abort[r] = 1'b0;
-      ray_flag[r]  = 1'b0;
-      ray_done[r]  = -1;
+      ray_flag[r] = 1'b0;
+      ray_done[r] = -1;
+      ray_issue_at[r] = 0;
     end
   endtask
 
@@ -440,6 +466,59 @@ module bcache_scenario
     end
   endtask
 
+  // The turn ends when the holder's FINISH pass reaches the line allocation
+  // stage. A claimer that allocates before then must not take a way of the
+  // held set, and one that blocked must be woken by the end of the hold.
+  task automatic check_leave();
+    bit early;
+    bit late;
+    early = 1'b0;
+    late  = 1'b0;
+    if (finish_at < 0) begin
+      fail("setup: the priority ray never finished");
+      return;
+    end
+    if (turn_end_at != finish_at + LEAVE_LOOKUP) begin
+      fail($sformatf(
+           "the turn of slot %0d ended in cycle %0d, its FINISH pass allocated in %0d",
+           LEAVE_OWNER,
+           turn_end_at,
+           finish_at + LEAVE_LOOKUP
+           ));
+      return;
+    end
+    for (int k = 0; k < LEAVE_CLAIMERS; k++) begin
+      int lookup;
+      bit allocated;
+      lookup = claimer_issue[k] + LEAVE_LOOKUP;
+      allocated = claimer_read[k] >= 0 &&
+          (claimer_again[k] < 0 || claimer_read[k] < claimer_again[k]);
+      if (lookup == turn_end_at - 1) early = 1'b1;
+      if (lookup == turn_end_at + 1) late = 1'b1;
+      if (lookup < turn_end_at && allocated) begin
+        fail($sformatf(
+             "claimer %0d allocated in the held set in cycle %0d, before the turn ended in %0d",
+             LEAVE_CLAIMER + k,
+             lookup,
+             turn_end_at
+             ));
+      end
+      if (lookup < turn_end_at && !allocated &&
+          (claimer_woken[k] < 0 || claimer_woken[k] > turn_end_at + LEAVE_WAKE_SLACK)) begin
+        fail($sformatf(
+             "claimer %0d blocked in cycle %0d and was woken in %0d, the turn ended in %0d",
+             LEAVE_CLAIMER + k,
+             lookup,
+             claimer_woken[k],
+             turn_end_at
+             ));
+      end
+    end
+    if (!early || !late) begin
+      fail($sformatf("setup: no claimer allocated next to cycle %0d of the turn end", turn_end_at));
+    end
+  endtask
+
   // ==========================================================================
   // Cycle model
   // ==========================================================================
@@ -457,13 +536,18 @@ module bcache_scenario
     pin_woken = 1'b0;
     pin_checked = 1'b0;
     pin_admitted = 1'b0;
-    hold_lines = SCENARIO == OWNER_LEAVES;
+    hold_lines = SCENARIO == HOLDER_LEAVES;
     line_requests = 0;
-    probe_ind = -1;
-    probe_brick = -1;
-    finish_at = -1;
-    claimer_at = -1;
+    turn_held = 1'b0;
+    turn_slot = -1;
     turn_end_at = -1;
+    finish_at = -1;
+    for (int k = 0; k < LEAVE_CLAIMERS; k++) begin
+      claimer_issue[k] = -1;
+      claimer_again[k] = -1;
+      claimer_woken[k] = -1;
+      claimer_read[k]  = -1;
+    end
     second_ray = -1;
     reissue_step = 0;
     reissue_groups = 0;
@@ -484,29 +568,14 @@ module bcache_scenario
     grid = '0;
     slot_free_valid = 1'b0;
     slot_free = '0;
+    writeback_valid = 1'b0;
+    writeback = '0;
     rd_req_ready = 2'b11;
     rd_beat_valid = '0;
     rd_beat = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-  end
-
-  // Stage probes, sampled between clock edges
-  always @(negedge clk) begin
-    if (SCENARIO == OWNER_LEAVES && rst_n) begin
-      if (dut.u_waiters.issue_i && int'(dut.u_waiters.ray_i[1]) == 1 && probe_ind < 0) begin
-        probe_ind = cycle;
-      end
-      if (dut.u_waiters.brick_pass_i && int'(dut.u_waiters.ray_i[0]) == 1 && probe_brick < 0) begin
-        probe_brick = cycle;
-      end
-      if (dut.u_waiters.issue_i && int'(dut.u_waiters.ray_i[1]) == LEAVE_CLAIMER &&
-          claimer_at < 0 && ray_used[LEAVE_CLAIMER]) begin
-        claimer_at = cycle;
-      end
-      if (dut.u_waiters.u_turn.turn_end && turn_end_at < 0 && finish_at >= 0) turn_end_at = cycle;
-    end
   end
 
   initial begin
@@ -517,13 +586,23 @@ module bcache_scenario
       DONE_RESERVATION: admit(0, HOLDERS);
       PIN_REPLAY: admit(0, PIN_RAY);
       WAY_OWNER: admit(0, OWNER_HOLDERS);
-      OWNER_LEAVES: admit(1, LEAVE_HOLDERS);
+      HOLDER_LEAVES: admit(1, LEAVE_HOLDERS);
       REISSUE: admit(REISSUE_RAY, 1);
       default: admit(0, THRASH_RAYS);
     endcase
     forever begin
       @(posedge clk);
       cycle++;
+
+      // Turn probe, with the holder's slot taken in the cycle before the end
+      if (SCENARIO == HOLDER_LEAVES) begin
+        if (stat.turn_end && turn_held && turn_slot == LEAVE_OWNER && turn_end_at < 0) begin
+          turn_end_at = cycle;
+        end
+        if (stat.turn_end) turn_held = 1'b0;
+        if (stat.turn_start) turn_held = 1'b1;
+        turn_slot = turn_held ? int'(stat.turn_slot) : -1;
+      end
 
       // Pass outcomes
       if (sample_valid && sample.side.kind != PASS_TOKEN) begin
@@ -568,6 +647,14 @@ module bcache_scenario
       if (wake_valid && wake_mask[PIN_RAY] && SCENARIO == PIN_REPLAY && pin_admitted) begin
         pin_woken = 1'b1;
       end
+      if (wake_valid && SCENARIO == HOLDER_LEAVES) begin
+        for (int k = 0; k < LEAVE_CLAIMERS; k++) begin
+          if (wake_mask[LEAVE_CLAIMER+k] && claimer_issue[k] >= 0 && claimer_again[k] < 0 &&
+              claimer_woken[k] < 0) begin
+            claimer_woken[k] = cycle;
+          end
+        end
+      end
       if (wake_valid) begin
         for (int r = 0; r < RAYS; r++) begin
           if (wake_mask[r] && ray_state[r] == RAY_PARKED) ray_state[r] = RAY_READY;
@@ -577,6 +664,9 @@ module bcache_scenario
 
       for (int r = 0; r < RAYS; r++) begin
         if (ray_state[r] == RAY_FLIGHT && ray_return[r] == cycle) begin
+          writeback_t back;
+          back = '0;
+          back.slot = slot_t'(r);
           if (ray_served[r] || ray_abort[r]) begin
             ray_state[r] = RAY_DONE;
             ray_done[r]  = cycle;
@@ -584,13 +674,26 @@ module bcache_scenario
             if (SCENARIO == DONE_RESERVATION && r >= HOLDERS && r < LONE_RAY) begin
               ray_free[r] = ABORT_FREE_AT;
             end
+            back.action = WB_DONE;
+            back.step_done = !ray_abort[r];
           end else if (ray_park[r] && !ray_flag[r]) begin
             ray_state[r] = RAY_PARKED;
+            back.action  = WB_PARK;
+            back.pending = 8'h1;
           end else begin
             ray_state[r] = RAY_READY;
+            back.action  = ray_park[r] ? WB_PARK : WB_REPLAY;
+            back.pending = 8'h1;
           end
           ray_flag[r] = 1'b0;
+          if (SCENARIO == HOLDER_LEAVES) back_queue.push_back(back);
         end
+      end
+
+      writeback_valid <= 1'b0;
+      if (back_queue.size() > 0) begin
+        writeback <= back_queue.pop_front();
+        writeback_valid <= 1'b1;
       end
 
       // Slot frees, one per cycle
@@ -699,19 +802,22 @@ module bcache_scenario
         end
       end
 
-      // Leaving-owner case: the owner blocks on the held set, the holders
-      // finish, the fills return while the owner is in flight, and the
-      // claimer is issued so that its lookup meets the end of the turn
-      if (SCENARIO == OWNER_LEAVES) begin
+      // Leaving-holder case: the priority ray blocks on the held set, the
+      // holders finish, the fills return while it is in flight, and it is
+      // aborted at its next return
+      if (SCENARIO == HOLDER_LEAVES) begin
         if (cycle == PARK_AT) begin
           if (line_requests != LEAVE_HOLDERS) fail($sformatf("%0d line fills held", line_requests));
           admit(LEAVE_OWNER, 1);
         end
         if (cycle == ABORT_AT) begin
-          if (!dut.u_waiters.u_turn.holder_valid_q || !dut.u_waiters.u_turn.hold_valid_q ||
-              int'(dut.u_waiters.u_turn.holder_q) != LEAVE_OWNER ||
-              !dut.u_waiters.way_q[LEAVE_OWNER]) begin
-            fail("setup: the owner does not wait for a way of the held set");
+          if (!turn_held || turn_slot != LEAVE_OWNER || ray_served[LEAVE_OWNER] ||
+              !ray_park[LEAVE_OWNER]) begin
+            fail($sformatf(
+                 "setup: the blocked ray does not hold the turn (held %0b by %0d)",
+                 turn_held,
+                 turn_slot
+                 ));
           end
           for (int r = 1; r <= LEAVE_HOLDERS; r++) begin
             if (ray_state[r] != RAY_PARKED) fail($sformatf("ray %0d not parked at the abort", r));
@@ -723,9 +829,15 @@ module bcache_scenario
         if (ray_state[LEAVE_OWNER] == RAY_READY && ray_used[LEAVE_OWNER]) begin
           ray_abort[LEAVE_OWNER] = 1'b1;
         end
-        if (finish_at >= 0 && probe_ind >= 0 && probe_brick >= 0 &&
-            cycle == finish_at + probe_brick - probe_ind) begin
-          admit(LEAVE_CLAIMER, 1);
+
+        // The claimers' first issues straddle the holder's FINISH issue
+        if (cycle == LEAVE_RETURN_AT) begin
+          admit(LEAVE_CLAIMER, LEAVE_CLAIMERS);
+          ray_issue_at[LEAVE_OWNER] = LEAVE_FINISH_AT;
+          for (int k = 0; k < LEAVE_CLAIMERS; k++) begin
+            ray_issue_at[LEAVE_CLAIMER+k] = LEAVE_FINISH_AT - LEAVE_EARLY + k;
+            if (k >= LEAVE_EARLY) ray_issue_at[LEAVE_CLAIMER+k]++;
+          end
         end
       end
 
@@ -759,13 +871,17 @@ module bcache_scenario
       end else
         for (int k = 0; k < RAYS; k++) begin
           int r;
-          r = SCENARIO == WAY_OWNER || SCENARIO == OWNER_LEAVES ? k : (pointer + k) % RAYS;
-          if (ray_state[r] == RAY_READY) begin
+          r = SCENARIO == WAY_OWNER || SCENARIO == HOLDER_LEAVES ? k : (pointer + k) % RAYS;
+          if (ray_state[r] == RAY_READY && ray_issue_at[r] <= cycle) begin
             if (SCENARIO == PIN_REPLAY && r == PIN_RAY) begin
               pin_step = pin_step == 0 && !pin_woken ? 0 : pin_step + 1;
               if (pin_step > 2) pin_step = 2;
             end
-            if (SCENARIO == OWNER_LEAVES && r == LEAVE_OWNER && ray_abort[r]) finish_at = cycle;
+            if (SCENARIO == HOLDER_LEAVES && r == LEAVE_OWNER && ray_abort[r]) finish_at = cycle;
+            if (SCENARIO == HOLDER_LEAVES && r >= LEAVE_CLAIMER) begin
+              if (claimer_issue[r-LEAVE_CLAIMER] < 0) claimer_issue[r-LEAVE_CLAIMER] = cycle;
+              else if (claimer_again[r-LEAVE_CLAIMER] < 0) claimer_again[r-LEAVE_CLAIMER] = cycle;
+            end
             grid <= build_pass(r);
             for (int l = 0; l < LANES; l++) issued_index[r][l] = lane_index(r, l);
             grid_valid <= 1'b1;
@@ -795,15 +911,9 @@ module bcache_scenario
           fail("rays of the second job did not finish while the aborted rays stayed done");
           break;
         end
-      end else if (SCENARIO == OWNER_LEAVES) begin
+      end else if (SCENARIO == HOLDER_LEAVES) begin
         if (all_done(0, LEAVE_RAYS) || cycle == FINISH_LIMIT) begin
-          if (claimer_at < 0 || claimer_at != turn_end_at) begin
-            fail($sformatf(
-                 "setup: the claimer looked up in cycle %0d, the turn ended in %0d",
-                 claimer_at,
-                 turn_end_at
-                 ));
-          end
+          check_leave();
           if (cycle == FINISH_LIMIT) fail("rays of the case did not finish");
           else $display("%s: done by cycle %0d", label(), cycle);
           break;

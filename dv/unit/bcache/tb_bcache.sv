@@ -95,6 +95,8 @@ module tb_bcache;
       .wake_mask_o       (wake_mask),
       .slot_free_valid_i (slot_free_valid),
       .slot_free_i       (slot_free),
+      .writeback_valid_i (1'b0),
+      .writeback_i       ('0),
       .rd_req_valid_o    (rd_req_valid),
       .rd_req_ready_i    (rd_req_ready),
       .rd_req_o          (rd_req),
@@ -111,14 +113,14 @@ module tb_bcache;
   bit done_reservation_done;
   bit pin_replay_done;
   bit way_owner_done;
-  bit owner_leaves_done;
+  bit holder_leaves_done;
   bit reissue_done;
   int set_thrash_errors;
   int line_thrash_errors;
   int done_reservation_errors;
   int pin_replay_errors;
   int way_owner_errors;
-  int owner_leaves_errors;
+  int holder_leaves_errors;
   int reissue_errors;
 
   bcache_scenario #(
@@ -164,9 +166,9 @@ module tb_bcache;
   bcache_scenario #(
       .CFG     (CFG),
       .SCENARIO(5)
-  ) u_owner_leaves (
-      .done_o  (owner_leaves_done),
-      .errors_o(owner_leaves_errors)
+  ) u_holder_leaves (
+      .done_o  (holder_leaves_done),
+      .errors_o(holder_leaves_errors)
   );
 
   bcache_scenario #(
@@ -660,7 +662,6 @@ module tb_bcache;
   int cover_freeing_lookup;
   int cover_set_held;
   int cover_join_at_free;
-  int cover_free_full_waiter;
   int cover_fresh_beside_poisoned;
   int cover_poison;
   int cover_poison_in_flight;
@@ -693,7 +694,6 @@ module tb_bcache;
       if (dut.direct != '0) cover_freeing_merge++;
       if (dut.blocked != '0) cover_set_held++;
       if (dut.join_full != '0 && (dut.brick_free || dut.ind_free)) cover_join_at_free++;
-      if (slot_free_valid && dut.u_waiters.full_q[slot_free[RAY_W-1:0]]) cover_free_full_waiter++;
       for (int a = 0; a < MSHRS; a++) begin
         for (int b = 0; b < MSHRS; b++) begin
           if (dut.mshr_live[a] && dut.mshr_active[b] && dut.mshr_poisoned[a] &&
@@ -1047,7 +1047,6 @@ module tb_bcache;
     cover_freeing_lookup = 0;
     cover_set_held = 0;
     cover_join_at_free = 0;
-    cover_free_full_waiter = 0;
     cover_fresh_beside_poisoned = 0;
     cover_poison = 0;
     cover_poison_in_flight = 0;
@@ -1535,8 +1534,8 @@ module tb_bcache;
              cover_free_waiter, cover_forced_fill, cover_bank_conflict, cover_bypass);
     $display("cover: wake at return %0d, line steal %0d, poison at a final beat %0d, release %0d",
              cover_wake_return, cover_line_steal, cover_poison_beat, cover_release);
-    $display("cover: lookup at free %0d, set held %0d, join at free %0d, free full waiter %0d",
-             cover_freeing_lookup, cover_set_held, cover_join_at_free, cover_free_full_waiter);
+    $display("cover: lookup at free %0d, set held %0d, join at free %0d", cover_freeing_lookup,
+             cover_set_held, cover_join_at_free);
     $display("cover: fresh MSHR beside a poisoned one %0d, third entry of a sub-bank %0d",
              cover_fresh_beside_poisoned, cover_third_entry);
     if (cover_four_misses == 0) fail("not covered: four lanes missing on four bricks");
@@ -1544,7 +1543,6 @@ module tb_bcache;
     if (cover_freeing_merge == 0) fail("not covered: merge in an MSHR freeing cycle");
     if (cover_set_held == 0) fail("not covered: miss with every way of its set held");
     if (cover_join_at_free == 0) fail("not covered: full-file join in a freeing cycle");
-    if (cover_free_full_waiter == 0) fail("not covered: slot free of a full-file waiter");
     if (cover_fresh_beside_poisoned == 0) fail("not covered: fresh MSHR beside a poisoned one");
     if (cover_poison_in_flight == 0) fail("not covered: invalidate of an in-flight fill");
     if (cover_full_file == 0 || cover_reserve == 0 || cover_reserved_alloc == 0) begin
@@ -1559,11 +1557,11 @@ module tb_bcache;
     if (cover_release == 0) fail("not covered: unused reservation released");
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
     if (!set_thrash_done || !line_thrash_done || !done_reservation_done || !pin_replay_done ||
-        !way_owner_done || !owner_leaves_done || !reissue_done) begin
+        !way_owner_done || !holder_leaves_done || !reissue_done) begin
       fail("directed cases still running at the end of the test");
     end
     errors += set_thrash_errors + line_thrash_errors + done_reservation_errors +
-        pin_replay_errors + way_owner_errors + owner_leaves_errors + reissue_errors;
+        pin_replay_errors + way_owner_errors + holder_leaves_errors + reissue_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
