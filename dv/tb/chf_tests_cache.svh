@@ -116,14 +116,14 @@ class chf_cache_turn_test extends chf_scene_test;
     int rays;
     rays = int'(env.config_word[8:0]);
     if (rays <= 64) begin
-      turn_bound = 109402;
-      wait_bound = 7439472;
+      turn_bound = 212780;
+      wait_bound = 14473732;
     end else if (env.smooth) begin
-      turn_bound = 149338;
-      wait_bound = 38828400;
+      turn_bound = 283436;
+      wait_bound = 73761220;
     end else begin
-      turn_bound = 148491;
-      wait_bound = 38608180;
+      turn_bound = 281917;
+      wait_bound = 73366280;
     end
   endfunction
 

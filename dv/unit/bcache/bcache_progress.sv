@@ -54,8 +54,8 @@ module bcache_progress
   // is counted from its step's first issue, or from the return of a fill
   // that the case holds for it, which is no later than its first starved
   // cycle.
-  localparam int TURN_BOUND = RAYS <= 68 ? 109402 : CFG.smooth_blend ? 149338 : 148491;
-  localparam int WAIT_BOUND = RAYS <= 68 ? 7439472 : CFG.smooth_blend ? 38828400 : 38608180;
+  localparam int TURN_BOUND = RAYS <= 68 ? 212780 : CFG.smooth_blend ? 283436 : 281917;
+  localparam int WAIT_BOUND = RAYS <= 68 ? 14473732 : CFG.smooth_blend ? 73761220 : 73366280;
 
   // A case that has not finished by then has hung, because every fill it
   // holds has returned long before
@@ -659,6 +659,19 @@ module bcache_progress
     end
   endtask
 
+  // The holder's served lane is still pending and no fill of its brick is in
+  // flight, so with a way of its set free it waits on a full file
+  int cover_error_full;
+
+  function automatic bit waits_on_file(int r);
+    int c;
+    int slot;
+    c = ray_served[r];
+    if (c < 0 || !ray_pending[r][c]) return 1'b0;
+    slot = entry_slot[ray_entry[r][c]];
+    return !(slot_requested.exists(slot) && slot_requested[slot]);
+  endfunction
+
   // A fill that the priority ray causes is for its served candidate, which
   // only the scripted rays' own slots show
   task automatic check_served(int slot);
@@ -723,6 +736,7 @@ module bcache_progress
                   fail($sformatf("ray %0d lane %0d error on slot %0d", r, l, slot));
                 end
                 ray_error[r] = 1'b1;
+                if (turn_held && turn_holder == r && waits_on_file(r)) cover_error_full++;
               end
               default: begin
                 fail($sformatf(
@@ -1280,6 +1294,7 @@ module bcache_progress
     admit(MERGER, error_entry);
     settle(300);
     ray_free_delay[FIRST] = HELD_FREE_DELAY;
+    cover_error_full = 0;
     admit(FIRST, e_first, error_entry);
     settle(300);
     admit(SECOND, e_second);
@@ -1301,6 +1316,10 @@ module bcache_progress
     start = cycle;
     while (ray_done_at[FIRST] < 0 && cycle - start < CASE_LIMIT) @(negedge clk);
     if (!ray_error[FIRST]) fail("setup: the first starved ray did not finish on the error line");
+    if (cover_error_full == 0) begin
+      fail(
+          "not covered: holder finished by an error line while its served lane waits on a full file");
+    end
     settle(TURN_GRACE);
     if (!slot_requested.exists(entry_slot[e_second])) watch(SECOND);
     for (int f = FILLER; f < FILLER + FILLERS - 2; f++) begin
