@@ -95,6 +95,16 @@ class chf_turn_log;
   static function longint turn_so_far();
     return held && now_cycle - started > longest_turn ? now_cycle - started : longest_turn;
   endfunction
+
+  // So does a step still open
+  static function longint step_so_far();
+    longint longest;
+    longest = longest_step;
+    foreach (step_open[i]) begin
+      if (step_open[i] && now_cycle - step_from[i] > longest) longest = now_cycle - step_from[i];
+    end
+    return longest;
+  endfunction
 endclass
 
 // ============================================================================
@@ -140,22 +150,22 @@ class chf_cache_turn_test extends chf_scene_test;
 
     // One commit adds W1 to the wait, which W covers many times over here
     tb_metric("longest_turn", real'(chf_turn_log::turn_so_far()));
-    tb_metric("longest_step", real'(chf_turn_log::longest_step));
+    tb_metric("longest_step", real'(chf_turn_log::step_so_far()));
     tb_info($sformatf(
             "%0d turns, longest %0d cycles (slot %0d), longest ray step %0d cycles (slot %0d)",
             chf_turn_log::turns,
             chf_turn_log::turn_so_far(),
             chf_turn_log::longest_turn_slot,
-            chf_turn_log::longest_step,
+            chf_turn_log::step_so_far(),
             chf_turn_log::longest_step_slot
             ));
     if (chf_turn_log::turn_so_far() > turn_bound) begin
       tb_error($sformatf(
                "a turn lasted %0d cycles, above T = %0d", chf_turn_log::turn_so_far(), turn_bound));
     end
-    if (chf_turn_log::longest_step > wait_bound) begin
+    if (chf_turn_log::step_so_far() > wait_bound) begin
       tb_error($sformatf(
-               "a ray step took %0d cycles, above W = %0d", chf_turn_log::longest_step, wait_bound
+               "a ray step took %0d cycles, above W = %0d", chf_turn_log::step_so_far(), wait_bound
                ));
     end
     if (chf_turn_log::turns < min_turns) begin
