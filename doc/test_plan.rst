@@ -482,6 +482,28 @@ then allocate a second MSHR for it. Memory answers every other read of the
 phase after 20 cycles without errors. The phase fails if the cover point
 does not rise in it or if it does not drain within 12,000 cycles.
 
+The cache unit bench also runs seven directed cases, each on a cache of
+its own (``bcache_scenario``). Case 5, ``holder_leaves``, replaces the case
+of the leaving set owner, which the priority turn removed, and drives the
+same situation under the turn. Held line fills take every way of
+indirection set 0, a ray that misses there blocks, takes the turn and holds
+the set, and the fills return while it is in flight. It is then aborted,
+and nine claimers on other lines of set 0 reach the line allocation stage
+one a cycle, from four cycles before to five cycles after its FINISH pass.
+The turn and the hold end when that pass reaches the stage (interface
+specification, section 5.4). The case checks that the turn ends in exactly
+that cycle, that no claimer allocating before it takes a way of the set,
+that every claimer that blocked there is woken within two cycles of the
+turn end, and that every ray finishes. It drives the write-backs of its
+rays, which the other cases do not.
+
+The random traffic of the bench no longer covers the slot free of a ray in
+the full-file mask. A ray finished by an error line now leaves the mask one
+cycle after its error pass (design document, section 7.4), so that state
+no longer occurs. Its counterpart under the priority turn, a holder
+finished by an error line while its served lane waits on a full file, is
+covered by the case ``turn_error_line`` below.
+
 The unit bench ``dv/unit/bcache_turn`` runs the priority turn cases of
 ``bcache_progress`` (kept with the cache bench in ``dv/unit/bcache``) on one
 cache, which is reset before each case. The cases drive chf_bcache at its
@@ -493,9 +515,11 @@ state of the random test there. Held fills take every way of one set (the held
 set) or the whole MSHR file, and the case then gives ways and MSHRs back in
 the order of its row. The following checks apply to every case.
 
-* A turn lands only while none is held, its slot does not change, and it
-  ends within four cycles of the holder's READY or DONE write-back or its
-  slot free, and at no other time.
+* A turn lands only while none is held, its slot does not change from the
+  cycle after the landing, and it ends within four cycles of the holder's
+  READY or DONE write-back or its slot free, and at no other time. The
+  cases write back READY before a ray's next STEP group, so the end at
+  that group's issue never comes first.
 * No turn lasts longer than T, and no ray step waits longer than W, both
   taken from the table of section 5.4 for the build.
 * A slot takes the turn at most once while a ray that the case has made
@@ -533,7 +557,9 @@ Case                     Row  Stimulus
                               indirection set at every step while the file stays full
 ``turn_error_line``      O3   The starved ray is finished by an error line and its slot is
                               freed 5,000 cycles later. Its turn must end at its DONE
-                              write-back, and the next starved ray must take the way
+                              write-back, and the next starved ray must take the way.
+                              The error pass must find the served lane still pending
+                              with no fill of its own, so that it waits on the full file
 ``turn_two_lanes``       O7   The starved ray's lane on another set waits behind a held
                               indirection line, which returns with the way of the held
                               set free before the ray issues again
