@@ -147,6 +147,7 @@ module fv_mshr
       .reserve_open_o     (reserve_open[0]),
       .check_ray_i        (reserve_ray_i),
       .check_reserved_o   (check_reserved),
+      .holder_reserved_o  (),
       .slot_free_valid_i  (slot_free_valid_i),
       .slot_free_i        (slot_free_i),
       .brick_free_i       (brick_free_i),
