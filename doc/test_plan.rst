@@ -566,8 +566,10 @@ Case                     Row  Stimulus
 ``turn_overfill``        \-   Random phase. Up to 128 ray slots (every slot of the layout
                               build) step on one to four candidates, 80% of them on four
                               sets with three lines for every way, with fills of 150 to
-                              400 cycles, for 40,000 cycles. At least 1,000 turns must be
-                              taken in the layout build and 20 in the full build
+                              400 cycles, for 40,000 cycles. At least 20 turns must be
+                              taken in either build. Turns are held one at a time and each
+                              lasts at least one ray loop of 96 cycles, so the phase
+                              cannot take more than about 400
 ======================== ==== ============================================================
 
 3.6 Scene-change stress

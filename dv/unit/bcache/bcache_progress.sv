@@ -87,7 +87,9 @@ module bcache_progress
   localparam int OVERFILL_RAYS = RAYS < 128 ? RAYS : 128;
   localparam int OVERFILL_CYCLES = 40000;
   localparam int OVERFILL_SHARE = 80;
-  localparam int OVERFILL_MIN_TURNS = WAYS <= 2 ? 1000 : 20;
+  // Turns are held one at a time and each lasts at least one ray loop, so
+  // the phase can take a few hundred at most
+  localparam int OVERFILL_MIN_TURNS = 20;
 
   // Trials of case 3, one issue offset of the first starved ray each
   localparam int O1_TRIALS = 10;
