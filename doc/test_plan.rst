@@ -1109,6 +1109,19 @@ listed in ``dv/known_failures.list``. On the same tree ``scene`` with
 ``shapes_small.scene`` (seed 2) passed in the full and the layout build.
 The stripped build was not run.
 
+The cache unit bench ``dv/unit/bcache`` was run in the full build only, on
+the same tree. Seeds 1 and 2 stop on the assertion ``a_holder_out_of_mask``
+of ``chf_bcache_waiters`` (a holder both in the full-file mask and on its
+request) during the random traffic, at about cycle 18,370 and 960, and the
+runs are listed in ``dv/known_failures.list``. On seed 1 directed cases 0 to
+4 and 6 had passed by then, and ``holder_leaves`` had not finished. On
+seed 3 the random traffic and every other directed case passed, but
+``holder_leaves`` failed: its turn ended in exactly the cycle in which the
+FINISH pass reached the line allocation stage, yet the four claimers that
+allocated in the four cycles before it took ways of the held set, and
+rays of the case were still unfinished at cycle 40,000. The layout build
+of the bench was not run.
+
 10 Formal proofs
 ================
 
