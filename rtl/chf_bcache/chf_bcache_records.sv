@@ -140,12 +140,11 @@ module chf_bcache_records
   // ==========================================================================
 
   // The holder's records taken during its turn are kept across its pass
-  // groups, so the lines that they pin stay for the served lane. Both end
-  // at the pass that decides the served lane, and a FINISH group or the end
-  // of the turn returns them to the ordinary rules.
+  // groups, so the lines that they pin stay for the served lane. The pass
+  // that decides the served lane, a FINISH group or the end of the turn
+  // returns them to the ordinary rules.
   logic [CACHES-1:0] kept_q;
   logic [CACHES-1:0] kept;
-  logic [CACHES-1:0] decide_release;
 
   assign kept   = kept_q & {CACHES{!turn_release_i}};
   assign kept_o = kept_q;
@@ -210,11 +209,13 @@ module chf_bcache_records
 
   // A brick record from an earlier group ends at the last pass of this group,
   // where a new wait can take it over, and is kept while a lane of the group
-  // that hit replays, so the line stays until that lane is served. A new wait
-  // that meets a record still held is not recorded. The ray is woken at once
-  // to look up again only when that record names a filled MSHR, because a
-  // live one will wake it. A record met that way at the first pass of a group
-  // is kept through the last, so the parked ray still has its wake-up.
+  // that hit replays, so the line stays until that lane is served. It is kept
+  // through one such group only, because a lane displaced in every group
+  // would otherwise pin the line for ever. A new wait that meets a record
+  // still held is not recorded. The ray is woken at once to look up again
+  // only when that record names a filled MSHR, because a live one will wake
+  // it. A record met that way at the first pass of a group is kept through
+  // the last, so the parked ray still has its wake-up.
   typedef struct packed {
     logic             valid;
     logic [RAY_W-1:0] ray;
@@ -223,27 +224,36 @@ module chf_bcache_records
     logic             clash;
   } group_t;
 
-  group_t group_q;
-  group_t group_d;
-  logic   brick_pass;
-  logic   later;
-  logic   own;
-  logic   replay_kept;
-  logic   clash;
-  logic   renew;
-  logic   conflict;
-  logic   old_filled;
-  logic   conflict_wake;
-  logic   keep_wake;
+  group_t            group_q;
+  group_t            group_d;
+  logic   [RAYS-1:0] replayed_q;
+  logic   [RAYS-1:0] replayed_d;
+  logic              brick_pass;
+  logic              later;
+  logic              own;
+  logic              replay_hit;
+  logic              replay_once;
+  logic              replay_kept;
+  logic              replay_keep;
+  logic              clash;
+  logic              renew;
+  logic              conflict;
+  logic              old_filled;
+  logic              conflict_wake;
+  logic              keep_wake;
+  logic              replace;
+  logic              decide_keep;
 
   assign brick_pass = brick_pass_i && !stage_freed[BRICK];
   assign later = !brick_first_i && group_q.valid && group_q.ray == ray_i[BRICK];
   assign own = later && group_q.own;
-  assign replay_kept = brick_replay_i || (later && group_q.kept) || stage_kept[BRICK];
+  assign replay_hit = brick_replay_i || (later && group_q.kept);
+  assign replay_once = replayed_q[ray_i[BRICK]];
+  assign replay_kept = (replay_hit && !replay_once) || stage_kept[BRICK];
   assign clash = later && group_q.clash;
   assign renew = new_valid[BRICK] && old_live[BRICK] && old_target[BRICK] == new_target[BRICK];
   assign release_old[BRICK] = (brick_pass && brick_last_i && old_live[BRICK] && !own && !renew &&
-      !replay_kept && !clash) || decide_release[BRICK];
+      !replay_kept && !clash && !decide_keep) || replace;
   assign write[BRICK] = brick_pass && new_valid[BRICK] && (!old_live[BRICK] || release_old[BRICK]);
   assign conflict = brick_pass && new_valid[BRICK] && old_live[BRICK] && !own && !renew &&
       !release_old[BRICK];
@@ -253,13 +263,15 @@ module chf_bcache_records
   // A ray that keeps its record is woken, so no parked ray holds a pin. The
   // holder's kept record is left out, because its served lane is pending
   // behind a wait of its own or replays.
-  assign keep_wake = brick_pass && brick_last_i && old_live[BRICK] && !own && !renew &&
-      !stage_kept[BRICK] && ((brick_replay_i || (later && group_q.kept)) || (clash && old_filled));
+  assign replay_keep = brick_pass && brick_last_i && old_live[BRICK] && !own && !renew &&
+      !stage_kept[BRICK] && !decide_keep && replay_hit && !replay_once;
+  assign keep_wake = replay_keep || (brick_pass && brick_last_i && old_live[BRICK] && !own &&
+      !renew && !stage_kept[BRICK] && clash && old_filled);
 
   always_comb begin
     group_d.valid = brick_pass && brick_first_i && !brick_last_i;
     group_d.ray   = ray_i[BRICK];
-    group_d.own   = write[BRICK] || renew;
+    group_d.own   = write[BRICK] || renew || decide_keep;
     group_d.kept  = brick_replay_i;
     group_d.clash = conflict && !old_filled;
   end
@@ -272,19 +284,16 @@ module chf_bcache_records
     end
   end
 
-  // The deciding pass is the holder's pass at the brick stage. Its served
-  // lane takes no wait, so the brick record is ended at that stage's port.
-  // The indirection record is ended beside the stage port, because the
-  // indirection stage then holds another ray.
-  logic [MSHR_W-1:0] holder_ind_target;
+  // A wait of the served lane replaces a brick record of the holder that is
+  // not kept, so the MSHR that it waits on counts the holder. The
+  // indirection record is replaced at the first pass of every group anyway.
+  assign replace = brick_pass && turn_pass_i[BRICK] && new_valid[BRICK] && old_live[BRICK] &&
+      !kept[BRICK] && !renew;
 
-  assign holder_ind_target = target_q[IND][holder_i];
-  assign decide_release[BRICK] = served_done_i && kept_q[BRICK] && old_live[BRICK] &&
-      !stage_freed[BRICK];
-  assign decide_release[IND] = served_done_i && kept_q[IND] && held_q[IND][holder_i] &&
-      !record_dropped(
-      IND, holder_ind_target
-  ) && !(slot_free_valid_i && slot_free_i == holder_i);
+  // At the deciding pass a kept brick record becomes a record of that group,
+  // so a lane that hit the same line and replays finds it again in the next
+  // group. The indirection record ends at the first pass of the next group.
+  assign decide_keep = brick_pass && served_done_i && kept_q[BRICK] && old_live[BRICK];
 
   // A wait of the holder that meets its own kept record on a filled MSHR
   // makes the ray ready, because no fill will wake it
@@ -304,7 +313,6 @@ module chf_bcache_records
     for (int unsigned c = 0; c < CACHES; c++) begin
       held_d[c]   = held_q[c] & ~dropped[c] & ~freed;
       target_d[c] = target_q[c];
-      if (c == IND && decide_release[IND]) held_d[c][holder_i] = 1'b0;
       if (release_old[c]) held_d[c][ray_i[c]] = 1'b0;
       if (write[c]) begin
         held_d[c][ray_i[c]]   = 1'b1;
@@ -312,12 +320,12 @@ module chf_bcache_records
       end
     end
 
-    // One add per count, of at most two new records less at most five ended
+    // One add per count, of at most two new records less at most four ended
     for (int unsigned m = 0; m < MSHRS; m++) begin
       logic [1:0] added;
       logic [2:0] ended;
       added = '0;
-      ended = 3'(decide_release[IND] && holder_ind_target == MSHR_W'(m));
+      ended = '0;
       for (int unsigned c = 0; c < CACHES; c++) begin
         added += 2'(write[c] && new_target[c] == MSHR_W'(m));
         ended += 3'(release_old[c] && old_target[c] == MSHR_W'(m));
@@ -330,11 +338,12 @@ module chf_bcache_records
       count_d[m] = count_d[m] + COUNT_W'(added) - COUNT_W'(ended);
     end
 
-    // A kept record is the holder's record written in a turn pass, and it
-    // lapses with the record
+    // A kept record is the holder's record written or renewed in a turn
+    // pass, and it lapses with the record
     for (int unsigned c = 0; c < CACHES; c++) begin
       kept_d[c] = kept[c] || (write[c] && turn_pass_i[c]);
     end
+    if (brick_pass && renew && turn_pass_i[BRICK]) kept_d[BRICK] = 1'b1;
   end
 
   logic [CACHES-1:0] holder_held;
@@ -357,6 +366,23 @@ module chf_bcache_records
 
   for (genvar c = 0; c < CACHES; c++) begin : g_holder_held
     assign holder_held[c] = held_d[c][holder_i];
+  end
+
+  // Records kept through a replay group, cleared with the record or by a new
+  // wait of the ray
+  always_comb begin
+    replayed_d = replayed_q;
+    if (replay_keep) replayed_d[ray_i[BRICK]] = 1'b1;
+    if (brick_pass && (write[BRICK] || renew)) replayed_d[ray_i[BRICK]] = 1'b0;
+    replayed_d &= held_d[BRICK];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replayed_q <= '0;
+    end else begin
+      replayed_q <= replayed_d;
+    end
   end
 
   // ==========================================================================
@@ -463,6 +489,43 @@ module chf_bcache_records
   f_kept_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(kept_q[IND] && !held_q[IND][holder_i]) && !(kept_q[BRICK] && !held_q[BRICK][holder_i]));
+
+  // A brick record is kept through one replay group, and ends at the last
+  // pass of the next group whatever its lanes do
+  f_replay_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      brick_pass && brick_last_i && old_live[BRICK] && replay_once && !own && !renew &&
+          !stage_kept[BRICK] && !clash |-> release_old[BRICK]);
+
+  // A wait of the served lane leaves the holder with a kept brick record, and
+  // the deciding pass turns that record into one of its own group
+  logic             served_wait_q;
+  logic             decide_keep_q;
+  logic [RAY_W-1:0] decide_ray_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      served_wait_q <= 1'b0;
+      decide_keep_q <= 1'b0;
+      decide_ray_q  <= '0;
+    end else begin
+      served_wait_q <= brick_pass && turn_pass_i[BRICK] && new_valid[BRICK] && !turn_release_i;
+      decide_keep_q <= decide_keep;
+      decide_ray_q  <= ray_i[BRICK];
+    end
+  end
+
+  f_served_wait_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      served_wait_q |-> kept_q[BRICK] && held_q[BRICK][holder_i]);
+
+  f_decided_record_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide_keep_q |-> held_q[BRICK][decide_ray_q] && !kept_q[BRICK]);
+
+  c_replay_once :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      brick_pass && brick_last_i && replay_hit && replay_once && release_old[BRICK]);
 
   c_kept_through_group :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -280,8 +280,9 @@ module chf_bcache_turn
   // ==========================================================================
 
   // A block of the served lane moves the hold to its set, and the served
-  // lane's allocation there or its decision ends it. The hold is a
-  // register, so it reaches the grant one cycle after the block.
+  // lane's allocation there, its decision or an error finish of the holder
+  // ends it. The hold is a register, so it reaches the grant one cycle after
+  // the block.
   logic             hold_valid_q;
   logic             hold_ind_q;
   logic [SET_W-1:0] hold_set_q;
@@ -309,7 +310,7 @@ module chf_bcache_turn
         hold_set_d   = block_set_i[c];
       end
     end
-    if (take || turn_release_o) hold_valid_d = 1'b0;
+    if (take || turn_release_o || holder_done) hold_valid_d = 1'b0;
   end
 
   // Rays blocked by the hold are woken when it ends or moves
@@ -466,6 +467,20 @@ module chf_bcache_turn
 
   f_request_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(wait_end_q && full_wait_q));
+
+  // An error finish of the holder ends its hold in the next cycle
+  logic done_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_seen_q <= 1'b0;
+    end else begin
+      done_seen_q <= holder_done;
+    end
+  end
+
+  f_hold_error_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_seen_q && hold_valid_q));
 
   f_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

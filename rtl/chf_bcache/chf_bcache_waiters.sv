@@ -199,9 +199,14 @@ module chf_bcache_waiters
 
   // A ray in the full-file mask that takes the turn leaves the mask and
   // waits on the holder's request instead, unless it is granted a
-  // reservation in that cycle
-  assign take_full = take && full_q[take_ray] && !(reserve_i && pick_q == take_ray) &&
-      !freed[take_ray] && !finished[take_ray];
+  // reservation in that cycle. A join of that ray in the take cycle counts
+  // the same way, because the holder is not yet valid to catch it.
+  logic take_join;
+
+  assign take_join = (join_i[BRICK] && ray_i[BRICK] == take_ray) ||
+      (join_i[IND] && ray_i[IND] == take_ray);
+  assign take_full = take && (full_q[take_ray] || take_join) &&
+      !(reserve_i && pick_q == take_ray) && !freed[take_ray] && !finished[take_ray];
 
   // ==========================================================================
   // Records
@@ -406,7 +411,10 @@ module chf_bcache_waiters
     if (take_full) full_d[take_ray] = 1'b0;
     if (issue_i) full_d[ray_i[IND]] = 1'b0;
     for (int unsigned c = 0; c < CACHES; c++) begin
-      if (join_i[c] && !(holder_joined && ray_i[c] == holder)) full_d[ray_i[c]] = 1'b1;
+      if (join_i[c] && !(holder_joined && ray_i[c] == holder) &&
+          !(take_full && ray_i[c] == take_ray)) begin
+        full_d[ray_i[c]] = 1'b1;
+      end
     end
     if (reserve_i) full_d[pick_q] = 1'b0;
     full_d &= ~freed & ~finished;
