@@ -288,7 +288,7 @@ module chf_bcache_records
   // not kept, so the MSHR that it waits on counts the holder. The
   // indirection record is replaced at the first pass of every group anyway.
   assign replace = brick_pass && turn_pass_i[BRICK] && new_valid[BRICK] && old_live[BRICK] &&
-      !kept[BRICK] && !renew;
+      !kept[BRICK] && !renew && !served_done_i;
 
   // At the deciding pass a kept brick record becomes a record of that group,
   // so a lane that hit the same line and replays finds it again in the next
@@ -495,7 +495,7 @@ module chf_bcache_records
   f_replay_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       brick_pass && brick_last_i && old_live[BRICK] && replay_once && !own && !renew &&
-          !stage_kept[BRICK] && !clash |-> release_old[BRICK]);
+          !stage_kept[BRICK] && !clash && !decide_keep |-> release_old[BRICK]);
 
   // A wait of the served lane leaves the holder with a kept brick record, and
   // the deciding pass turns that record into one of its own group
