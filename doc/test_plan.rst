@@ -520,8 +520,10 @@ the order of its row. The following checks apply to every case.
   READY or DONE write-back or its slot free, and at no other time. The
   cases write back READY before a ray's next STEP group, so the end at
   that group's issue never comes first.
-* No turn lasts longer than T, and no ray step waits longer than W, both
-  taken from the table of section 5.4 for the build.
+* No turn lasts longer than T, and no ray step waits longer than W. Both
+  are computed from the terms of section 5.4 for the build, with the case's
+  longest fill latency in place of the 200-cycle memory latency (400 cycles,
+  and 120 in ``turn_overfill``).
 * A slot takes the turn at most once while a ray that the case has made
   starved waits for it.
 * Where the first starved ray's served lane blocks on the held set, the
@@ -565,12 +567,24 @@ Case                     Row  Stimulus
                               set free before the ray issues again
 ``turn_overfill``        \-   Random phase. Up to 128 ray slots (every slot of the layout
                               build) step on one to four candidates, 80% of them on four
-                              sets with three lines for every way, with fills of 150 to
-                              400 cycles, for 40,000 cycles. At least 20 turns must be
-                              taken in either build. Turns are held one at a time and each
-                              lasts at least one ray loop of 96 cycles, so the phase
-                              cannot take more than about 400
+                              sets with three lines for every way, with fills of 40 to
+                              120 cycles, for 640,000 cycles. At least 1,000 turns must
+                              be taken in the layout build and 20 in the full build
+``turn_prior_record``    \-   The starved ray's lane 1 merges on another ray's held fill
+                              while lane 0 finds the file full, so it holds that record
+                              when its turn lands. One MSHR then frees for the served
+                              lane, whose fill returns after 40 cycles, and 24 (full) or
+                              6 (layout) new lines of that brick's set follow while the
+                              held fill stays out for about 3,400 cycles. The served
+                              lane's brick must be read exactly once in the turn
 ======================== ==== ============================================================
+
+No case yet drives a way of the held set that stays pinned by another ray
+whose hitting lane is displaced by a forced fill beat in every group. Such a
+case must place a beat that has been blocked for two cycles in the bank-read
+cycle of that ray's pass, group after group, and the offsets that do this at
+the ports have not been found. Until then the bound of the held set's way
+wait is only checked by the watchdogs of the random cases.
 
 3.6 Scene-change stress
 -----------------------

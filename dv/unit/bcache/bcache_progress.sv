@@ -30,6 +30,8 @@ module bcache_progress
   // 6 (O7): its group allocates for a line of another set ahead of its lane
   //    of the held set
   // 7: random steps on bricks that overfill four sets
+  // 8: it merged on another ray's held fill before its turn, and its
+  //    served lane then allocates in the turn
   localparam int CASE_C4 = 0;
   localparam int CASE_G1 = 1;
   localparam int CASE_G2 = 2;
@@ -38,7 +40,8 @@ module bcache_progress
   localparam int CASE_O3 = 5;
   localparam int CASE_O7 = 6;
   localparam int CASE_OVERFILL = 7;
-  localparam int CASES = 8;
+  localparam int CASE_R1 = 8;
+  localparam int CASES = 9;
 
   int case_now;
 
@@ -49,13 +52,10 @@ module bcache_progress
   localparam int IND_SETS = CFG.ind_sets;
   localparam int IND_WAYS = CFG.ind_ways;
 
-  // Bounds of the priority turn for the build at a memory latency of 200
-  // cycles: T for one turn and W for the wait of a starved ray. A ray's wait
-  // is counted from its step's first issue, or from the return of a fill
-  // that the case holds for it, which is no later than its first starved
-  // cycle.
-  localparam int TURN_BOUND = RAYS <= 68 ? 212780 : CFG.smooth_blend ? 283436 : 281917;
-  localparam int WAIT_BOUND = RAYS <= 68 ? 14473732 : CFG.smooth_blend ? 73761220 : 73366280;
+  // Priority turn bounds
+  localparam int STEP_LOOP = CFG.smooth_blend ? 107 : 100;
+  localparam int PICK_TO_ALLOCATE = 36;
+  localparam int BANK_BEAT_CYCLES = 3 * 16 * 16 + 36 * 16 + 2;
 
   // A case that has not finished by then has hung, because every fill it
   // holds has returned long before
@@ -69,6 +69,8 @@ module bcache_progress
   localparam int IND_LATENCY = 30;
   localparam int BRICK_LATENCY_MIN = 150;
   localparam int BRICK_LATENCY_MAX = 400;
+  localparam int OVERFILL_LATENCY_MIN = 40;
+  localparam int OVERFILL_LATENCY_MAX = 120;
 
   // Sets of the case: the held brick set, a set whose lines the cases
   // evict, and the indirection set of the first starved ray's line
@@ -85,11 +87,9 @@ module bcache_progress
   localparam int OVERFILL_SETS = 4;
   localparam int OVERFILL_LINES = 3 * WAYS;
   localparam int OVERFILL_RAYS = RAYS < 128 ? RAYS : 128;
-  localparam int OVERFILL_CYCLES = 40000;
+  localparam int OVERFILL_CYCLES = 640000;
   localparam int OVERFILL_SHARE = 80;
-  // Turns are held one at a time and each lasts at least one ray loop, so
-  // the phase can take a few hundred at most
-  localparam int OVERFILL_MIN_TURNS = 20;
+  localparam int OVERFILL_MIN_TURNS = WAYS <= 2 ? 1000 : 20;
 
   // Trials of case 3, one issue offset of the first starved ray each
   localparam int O1_TRIALS = 10;
@@ -170,6 +170,43 @@ module bcache_progress
   int cycle;
   bit trace;
 
+  // T for one turn and W for the wait of a starved ray, from the terms of
+  // the forward-progress bound at the case's longest fill latency. A ray's
+  // wait is counted from its step's first issue, or from the return of a
+  // fill that the case holds for it, which is no later than its first
+  // starved cycle.
+  int turn_bound;
+  int wait_bound;
+
+  task automatic set_bounds(int latency);
+    int groups;
+    int ready_wait;
+    int loop;
+    int woken_pass;
+    int fill;
+    int error_free;
+    int unpin;
+    int mshr_wait;
+    int way_wait;
+    int own_fill;
+    int round;
+    int lane_rounds;
+    groups = (RAYS + 15) / 16;
+    ready_wait = 2 * (15 + 16 * (groups - 1)) + 32;
+    loop = STEP_LOOP + 1;
+    woken_pass = loop + ready_wait + PICK_TO_ALLOCATE;
+    fill = 4 + 2 * latency + BANK_BEAT_CYCLES;
+    error_free = 2 * loop + ready_wait + (RAYS - 1) + latency + 2;
+    unpin = woken_pass > error_free ? woken_pass : error_free;
+    mshr_wait = fill + unpin + 2 + woken_pass;
+    way_wait = fill + unpin + woken_pass;
+    own_fill = fill + woken_pass;
+    round = 2 * mshr_wait + way_wait + own_fill;
+    lane_rounds = woken_pass + 2 * round + mshr_wait + way_wait;
+    turn_bound = 8 * lane_rounds + loop;
+    wait_bound = RAYS * (turn_bound + 2 + (RAYS - 1));
+  endtask
+
   int entry_slot    [int];
   bit slot_held     [int];
   bit slot_error    [int];
@@ -191,7 +228,8 @@ module bcache_progress
         "turn_ind_thrash",
         "turn_error_line",
         "turn_two_lanes",
-        "turn_overfill"
+        "turn_overfill",
+        "turn_prior_record"
     };
     return names[case_now];
   endfunction
@@ -276,6 +314,11 @@ module bcache_progress
   int        watch_line;
   int        line_refills;
 
+  // Reads of the served lane's brick, which its kept record pins after the
+  // first
+  int        watch_slot;
+  int        slot_refills;
+
   task automatic accept_request(int port, mem_rd_req_t request);
     response_t response;
     response.tag  = int'(request.tag);
@@ -288,10 +331,13 @@ module bcache_progress
       set = slot % SETS;
       response.beats = BRICK_BEATS;
       response.key = slot;
-      response.ready = cycle + (slot_latency.exists(slot) ? slot_latency[slot] :
-                                $urandom_range(BRICK_LATENCY_MIN, BRICK_LATENCY_MAX));
+      if (slot_latency.exists(slot)) response.ready = cycle + slot_latency[slot];
+      else if (case_now == CASE_OVERFILL)
+        response.ready = cycle + $urandom_range(OVERFILL_LATENCY_MIN, OVERFILL_LATENCY_MAX);
+      else response.ready = cycle + $urandom_range(BRICK_LATENCY_MIN, BRICK_LATENCY_MAX);
       brick_requests++;
       set_requests[set]++;
+      if (slot == watch_slot) slot_refills++;
       slot_requested[slot] = 1'b1;
       check_served(slot);
       if (trace && set == HELD_SET) begin
@@ -624,8 +670,8 @@ module bcache_progress
       fail($sformatf("the turn of slot %0d outlasts its write-back or slot free", turn_holder));
       turn_due = -1;
     end
-    if (turn_held && cycle - turn_started == TURN_BOUND + 1) begin
-      fail($sformatf("the turn of slot %0d lasts more than T = %0d cycles", turn_holder, TURN_BOUND
+    if (turn_held && cycle - turn_started == turn_bound + 1) begin
+      fail($sformatf("the turn of slot %0d lasts more than T = %0d cycles", turn_holder, turn_bound
            ));
     end
 
@@ -824,8 +870,8 @@ module bcache_progress
             longest_wait = waited;
             longest_ray  = r;
           end
-          if (waited == WAIT_BOUND + 1) begin
-            fail($sformatf("ray %0d waited more than W = %0d cycles for its step", r, WAIT_BOUND));
+          if (waited == wait_bound + 1) begin
+            fail($sformatf("ray %0d waited more than W = %0d cycles for its step", r, wait_bound));
           end
         end
       end
@@ -1055,6 +1101,8 @@ module bcache_progress
     watch_ray = -1;
     watch_line = -1;
     line_refills = 0;
+    watch_slot = -1;
+    slot_refills = 0;
     background_on = 1'b0;
     ind_evict = 1'b0;
     pointer = 0;
@@ -1336,6 +1384,80 @@ module bcache_progress
     finish_case(0, MERGER + 1);
   endtask
 
+  // Case 8: the first starved ray merges on a held fill of another ray while
+  // its lane 0 finds the file full, so it holds that record when its turn
+  // lands. Its served lane then allocates a fast fill, and new lines of that
+  // brick's set follow while the held fill stays out. The served lane's
+  // record must replace the old one, so its line is pinned and read once.
+  task automatic prior_record_case();
+    localparam int OWNER = HOLDER;
+    localparam int FILLS = MSHRS - 1;
+    localparam int LAST_FILLER = FILLER + FILLS - 1;
+    localparam int EVICTOR_FIRST = LAST_FILLER + 1;
+    localparam int EVICTOR_COUNT = 3 * WAYS;
+    localparam int SERVED_LATENCY = 40;
+    localparam int EVICT_LATENCY = 40;
+    int merged_slot;
+    int served_slot;
+    int e_owner;
+    int e_served;
+    int e_merged;
+    int e_evictor[EVICTOR_COUNT];
+    int start;
+
+    // Entries first, so the starved ray's line is resident from the owner's read
+    merged_slot = fresh_slot(HELD_SET);
+    served_slot = fresh_slot(EVICT_SET);
+    e_owner = fresh_entry(5, merged_slot);
+    e_served = fresh_entry(5, served_slot);
+    e_merged = fresh_entry(5, merged_slot);
+    for (int e = 0; e < EVICTOR_COUNT; e++) begin
+      e_evictor[e] = fresh_entry(6, fresh_slot(EVICT_SET));
+      slot_latency[entry_slot[e_evictor[e]]] = EVICT_LATENCY;
+    end
+    slot_latency[served_slot] = SERVED_LATENCY;
+
+    // The owner's fill and the fillers' stay out, so the file is full
+    slot_held[merged_slot] = 1'b1;
+    admit(OWNER, e_owner, -1, -1, -1, 1'b0);
+    wait_requests(1, "the owner");
+    fill_file(FILLER, FILLS);
+    wait_requests(MSHRS, "the fillers");
+
+    // Lane 0 meets the full file and lane 1 merges on the owner's fill
+    admit(FIRST, e_served, e_merged);
+    start = cycle;
+    while (!(turn_held && turn_holder == FIRST) && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (!(turn_held && turn_holder == FIRST)) begin
+      fail("setup: the first starved ray did not take the turn");
+    end
+    watch_slot = served_slot;
+
+    // One MSHR frees for the served lane, the rest for the new lines
+    return_fill(FILLER);
+    start = cycle;
+    while (slot_refills == 0 && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (slot_refills == 0) fail("setup: the served lane did not allocate its brick");
+    for (int f = FILLER + 1; f <= LAST_FILLER; f++) return_fill(f);
+    for (int e = 0; e < EVICTOR_COUNT; e++) begin
+      admit(EVICTOR_FIRST + e, e_evictor[e], -1, -1, -1, 1'b0);
+      settle(60);
+    end
+    settle(2000);
+    return_fill(OWNER);
+    finish_case(0, EVICTOR_FIRST + EVICTOR_COUNT);
+    $display("%s: %0d reads of the served brick, %0d brick fills in its set", label(),
+             slot_refills, set_requests[EVICT_SET]);
+    if (slot_refills > 1) begin
+      fail($sformatf(
+           "the served lane's brick (slot %0d) was read %0d times in the turn of ray %0d",
+           served_slot,
+           slot_refills,
+           FIRST
+           ));
+    end
+  endtask
+
   // Case 7: every ray slot steps on random candidates, most of them on
   // four sets with three lines for every way, under random memory latency
   task automatic overfill_case();
@@ -1421,6 +1543,10 @@ module bcache_progress
       longest_ray = -1;
       reset_unit();
       build_pool();
+      set_bounds(case_now == CASE_OVERFILL ? OVERFILL_LATENCY_MAX : BRICK_LATENCY_MAX);
+      if (case_now == 0 || case_now == CASE_OVERFILL) begin
+        $display("%s: T = %0d, W = %0d", label(), turn_bound, wait_bound);
+      end
       unique case (case_now)
         CASE_C4: full_file_case(1'b0);
         CASE_G1: full_file_case(1'b1);
@@ -1444,7 +1570,9 @@ module bcache_progress
         CASE_O2: ind_thrash_case();
         CASE_O3: error_line_case();
         CASE_O7: other_line_case(1'b1);
-        default: overfill_case();
+        CASE_OVERFILL: overfill_case();
+        CASE_R1: prior_record_case();
+        default: ;
       endcase
       $display("%s: done by cycle %0d with %0d errors, %0d turns, longest turn %0d cycles,",
                label(), cycle, errors - errors_before, turns, longest_turn);
