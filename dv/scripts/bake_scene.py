@@ -1006,7 +1006,7 @@ RECIPES = {
     "visibility": (visibility_scene, 800, 0.0),
     "perf": (perf_scene, 4096, 0.0),
     "overlap": (overlap_scene, 4096, 0.0),
-    "overfill": (overfill_scene, 768, 0.0),
+    "overfill": (overfill_scene, 1536, 0.0),
     "mixed": (mixed_scene, 2048, 0.0),
     "mixed_blend": (mixed_scene, 2048, 0.06),
     "fillet": (fillet_scene, 256, 0.4),
