@@ -1080,61 +1080,59 @@ among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
 ``retire_order``, ``commit_full`` and every seed of ``stress``.
 
 The priority turn cases were run by ``scripts/regress.py --unit bcache_turn``
-on seeds 1 to 3 against the cache with the level request of the holder and
-the fill beat that never displaces the served lane. The following table
-gives the result of each case and the turns that it took on seed 1 in the
-full and the layout build.
+on seeds 1 to 3 in the layout build, against the cache with the level
+request of the holder and the fill beat that never displaces the served
+lane. The following table gives the result of each case and the turns that
+it took on seeds 1, 2 and 3.
 
-======================== ================= ================= ==============
-Case                     Full              Layout            Turns
-======================== ================= ================= ==============
-``turn_full_file``       pass              pass              13 and 6
-``turn_in_flight``       pass              pass              12 and 4
-``turn_ind_evict``       pass              pass              4 and 4
-``turn_one_reservation`` pass              pass              18 and 12
-``turn_ind_thrash``      pass              pass              9 and 7
-``turn_error_line``      pass              pass              4 and 4
-``turn_two_lanes``       pass              pass              1 and 1
-``turn_overfill``        pass              pass              71 and 65
-======================== ================= ================= ==============
+======================== ====== ==================
+Case                     Result Turns
+======================== ====== ==================
+``turn_full_file``       pass   6, 4 and 7
+``turn_in_flight``       pass   4, 7 and 3
+``turn_ind_evict``       pass   4, 4 and 4
+``turn_one_reservation`` pass   12, 11 and 10
+``turn_ind_thrash``      pass   7, 7 and 10
+``turn_error_line``      pass   4, 4 and 4
+``turn_two_lanes``       pass   1, 1 and 1
+``turn_overfill``        pass   1,279, 1,280 and 1,313
+``turn_prior_record``    pass   1, 1 and 1
+======================== ====== ==================
 
-No case raised an assertion. In the full build the longest turn of any
-case and seed was 2,389 cycles against T = 283,436, and the
-longest wait of a ray 11,855 cycles against W = 73,761,220. The overfill phase took 61
-to 71 turns on the three seeds of either build. Its earlier minimum of
-1,000 turns in the layout build could not be met by any cache, because
-turns are held one at a time, and it was replaced by 20 in both builds.
+No case raised an assertion. The longest turn of any case and seed was
+2,736 cycles against T = 257,580 (fills up to 400 cycles), and the longest
+wait of a ray 17,230 cycles, in ``turn_overfill``, against W = 13,255,172
+(fills up to 120 cycles). In ``turn_prior_record`` the served lane's brick
+was read once on every seed, with eight brick fills in its set, so the
+line stayed resident for the served lane. The full build of the present
+cases was not run.
 
 The top-level test ``cache_turns`` was run on seed 1 against the same
-cache. The following table gives its figures.
+cache, with the 1,536 rays of ``overfill.scene``. The following table
+gives its figures.
 
-====== ======= ===== ============ ============ ===========================
+====== ======= ===== ============ ============ ======
 Build  Cycles  Turns Longest turn Longest step Result
-====== ======= ===== ============ ============ ===========================
-full   86,768  237   1,063        8,557        pass
-layout 430,825 607   2,189        18,722       fails on its minimum of
-                                               1,000 turns
-====== ======= ===== ============ ============ ===========================
+====== ======= ===== ============ ============ ======
+full   175,696 521   1,161        11,373       pass
+layout 872,210 1,192 2,802        28,276       pass
+====== ======= ===== ============ ============ ======
 
-In both builds every one of the 768 results matched the model and no
-assertion fired, and no turn or step came near T or W. The layout run is
-listed in ``dv/known_failures.list``. On the same tree ``scene`` with
-``smoke.scene`` (seed 1), ``stress`` (seed 1) and ``scene`` with
-``shapes_small.scene`` (seed 2) passed in the full and the layout build.
-The stripped build was not run.
+In both builds every one of the 1,536 results matched the model and no
+assertion fired, and no turn or step came near T or W. The stripped build
+was not run.
 
 The cache unit bench ``dv/unit/bcache`` was run in the full build only, on
 the same tree. Seeds 1 and 2 stop on the assertion ``a_holder_out_of_mask``
 of ``chf_bcache_waiters`` (a holder both in the full-file mask and on its
-request) during the random traffic, at about cycle 18,370 and 960, and the
-runs are listed in ``dv/known_failures.list``. On seed 1 directed cases 0 to
-4 and 6 had passed by then, and ``holder_leaves`` had not finished. On
-seed 3 the random traffic and every other directed case passed, but
-``holder_leaves`` failed: its turn ended in exactly the cycle in which the
-FINISH pass reached the line allocation stage, yet the four claimers that
-allocated in the four cycles before it took ways of the held set, and
-rays of the case were still unfinished at cycle 40,000. The layout build
-of the bench was not run.
+request) during the random traffic, at simulation times 183,765 and 9,675,
+and the runs are listed in ``dv/known_failures.list``. On seed 1 directed
+cases 0 to 4 and 6 had passed by then. On seed 3 the random traffic and
+every other directed case passed, but ``holder_leaves`` failed: its turn
+ended in exactly the cycle in which the FINISH pass reached the line
+allocation stage, yet the four claimers that allocated in the four cycles
+before it took ways of the held set, and rays of the case were still
+unfinished at cycle 40,000. The layout build of the bench was not run.
 
 10 Formal proofs
 ================
