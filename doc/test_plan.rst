@@ -1080,32 +1080,34 @@ among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
 ``retire_order``, ``commit_full`` and every seed of ``stress``.
 
 The priority turn cases were run by ``scripts/regress.py --unit bcache_turn``
-on seeds 1 to 3 in the layout build, against the cache with the level
-request of the holder and the fill beat that never displaces the served
-lane. The following table gives the result of each case and the turns that
-it took on seeds 1, 2 and 3.
+on seeds 1 to 3 in the full and the layout build, against the cache with
+the level request of the holder and the fill beat that never displaces the
+served lane. Every case passed on every seed of both builds. The following
+table gives the turns that each case took on seeds 1, 2 and 3.
 
-======================== ====== ==================
-Case                     Result Turns
-======================== ====== ==================
-``turn_full_file``       pass   6, 4 and 7
-``turn_in_flight``       pass   4, 7 and 3
-``turn_ind_evict``       pass   4, 4 and 4
-``turn_one_reservation`` pass   12, 11 and 10
-``turn_ind_thrash``      pass   7, 7 and 10
-``turn_error_line``      pass   4, 4 and 4
-``turn_two_lanes``       pass   1, 1 and 1
-``turn_overfill``        pass   1,279, 1,280 and 1,313
-``turn_prior_record``    pass   1, 1 and 1
-======================== ====== ==================
+======================== ====================== ======================
+Case                     Full                   Layout
+======================== ====================== ======================
+``turn_full_file``       13, 10 and 8           6, 4 and 7
+``turn_in_flight``       12, 7 and 4            4, 7 and 3
+``turn_ind_evict``       4, 4 and 4             4, 4 and 4
+``turn_one_reservation`` 18, 19 and 16          12, 11 and 10
+``turn_ind_thrash``      9, 14 and 11           7, 7 and 10
+``turn_error_line``      4, 4 and 4             4, 4 and 4
+``turn_two_lanes``       1, 1 and 1             1, 1 and 1
+``turn_overfill``        1,147, 1,194 and 1,232 1,279, 1,280 and 1,313
+``turn_prior_record``    1, 1 and 1             1, 1 and 1
+======================== ====================== ======================
 
 No case raised an assertion. The longest turn of any case and seed was
-2,736 cycles against T = 257,580 (fills up to 400 cycles), and the longest
-wait of a ray 17,230 cycles, in ``turn_overfill``, against W = 13,255,172
-(fills up to 120 cycles). In ``turn_prior_record`` the served lane's brick
-was read once on every seed, with eight brick fills in its set, so the
-line stayed resident for the served lane. The full build of the present
-cases was not run.
+3,779 cycles in the full build against T = 328,236 and 2,736 cycles in the
+layout build against T = 257,580 (fills up to 400 cycles). The longest wait
+of a ray was 8,999 cycles in the full build against W = 69,102,020 and
+17,230 cycles in the layout build against W = 13,255,172, both in
+``turn_overfill`` (fills up to 120 cycles). In ``turn_prior_record`` the
+served lane's brick was read once on every seed, with 26 (full) and 8
+(layout) brick fills in its set, so the line stayed resident for the
+served lane.
 
 The top-level test ``cache_turns`` was run on seed 1 against the same
 cache, with the 1,536 rays of ``overfill.scene``. The following table
