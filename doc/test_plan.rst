@@ -532,8 +532,10 @@ the order of its row. The following checks apply to every case.
   READY or DONE write-back or its slot free, and at no other time. The
   cases write back READY before a ray's next STEP group, so the end at
   that group's issue never comes first.
-* No turn lasts longer than T, and no ray step waits longer than W, both
-  taken from the table of section 5.4 for the build.
+* No turn lasts longer than T, and no ray step waits longer than W. Both
+  are computed from the terms of section 5.4 for the build, with the case's
+  longest fill latency in place of the 200-cycle memory latency (400 cycles,
+  and 120 in ``turn_overfill``).
 * A slot takes the turn at most once while a ray that the case has made
   starved waits for it.
 * Where the first starved ray's served lane blocks on the held set, the
@@ -577,12 +579,24 @@ Case                     Row  Stimulus
                               set free before the ray issues again
 ``turn_overfill``        \-   Random phase. Up to 128 ray slots (every slot of the layout
                               build) step on one to four candidates, 80% of them on four
-                              sets with three lines for every way, with fills of 150 to
-                              400 cycles, for 40,000 cycles. At least 20 turns must be
-                              taken in either build. Turns are held one at a time and each
-                              lasts at least one ray loop of 96 cycles, so the phase
-                              cannot take more than about 400
+                              sets with three lines for every way, with fills of 40 to
+                              120 cycles, for 640,000 cycles. At least 1,000 turns must
+                              be taken in the layout build and 20 in the full build
+``turn_prior_record``    \-   The starved ray's lane 1 merges on another ray's held fill
+                              while lane 0 finds the file full, so it holds that record
+                              when its turn lands. One MSHR then frees for the served
+                              lane, whose fill returns after 40 cycles, and 24 (full) or
+                              6 (layout) new lines of that brick's set follow while the
+                              held fill stays out for about 3,400 cycles. The served
+                              lane's brick must be read exactly once in the turn
 ======================== ==== ============================================================
+
+No case yet drives a way of the held set that stays pinned by another ray
+whose hitting lane is displaced by a forced fill beat in every group. Such a
+case must place a beat that has been blocked for two cycles in the bank-read
+cycle of that ray's pass, group after group, and the offsets that do this at
+the ports have not been found. Until then the bound of the held set's way
+wait is only checked by the watchdogs of the random cases.
 
 3.6 Scene-change stress
 -----------------------
@@ -1079,61 +1093,61 @@ among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
 ``retire_order``, ``commit_full`` and every seed of ``stress``.
 
 The priority turn cases were run by ``scripts/regress.py --unit bcache_turn``
-on seeds 1 to 3 against the cache with the level request of the holder and
-the fill beat that never displaces the served lane. The following table
-gives the result of each case and the turns that it took on seed 1 in the
-full and the layout build.
+on seeds 1 to 3 in the full and the layout build, against the cache with
+the level request of the holder and the fill beat that never displaces the
+served lane. Every case passed on every seed of both builds. The following
+table gives the turns that each case took on seeds 1, 2 and 3.
 
-======================== ================= ================= ==============
-Case                     Full              Layout            Turns
-======================== ================= ================= ==============
-``turn_full_file``       pass              pass              13 and 6
-``turn_in_flight``       pass              pass              12 and 4
-``turn_ind_evict``       pass              pass              4 and 4
-``turn_one_reservation`` pass              pass              18 and 12
-``turn_ind_thrash``      pass              pass              9 and 7
-``turn_error_line``      pass              pass              4 and 4
-``turn_two_lanes``       pass              pass              1 and 1
-``turn_overfill``        pass              pass              71 and 65
-======================== ================= ================= ==============
+======================== ====================== ======================
+Case                     Full                   Layout
+======================== ====================== ======================
+``turn_full_file``       13, 10 and 8           6, 4 and 7
+``turn_in_flight``       12, 7 and 4            4, 7 and 3
+``turn_ind_evict``       4, 4 and 4             4, 4 and 4
+``turn_one_reservation`` 18, 19 and 16          12, 11 and 10
+``turn_ind_thrash``      9, 14 and 11           7, 7 and 10
+``turn_error_line``      4, 4 and 4             4, 4 and 4
+``turn_two_lanes``       1, 1 and 1             1, 1 and 1
+``turn_overfill``        1,147, 1,194 and 1,232 1,279, 1,280 and 1,313
+``turn_prior_record``    1, 1 and 1             1, 1 and 1
+======================== ====================== ======================
 
-No case raised an assertion. In the full build the longest turn of any
-case and seed was 2,389 cycles against T = 283,436, and the
-longest wait of a ray 11,855 cycles against W = 73,761,220. The overfill phase took 61
-to 71 turns on the three seeds of either build. Its earlier minimum of
-1,000 turns in the layout build could not be met by any cache, because
-turns are held one at a time, and it was replaced by 20 in both builds.
+No case raised an assertion. The longest turn of any case and seed was
+3,779 cycles in the full build against T = 328,236 and 2,736 cycles in the
+layout build against T = 257,580 (fills up to 400 cycles). The longest wait
+of a ray was 8,999 cycles in the full build against W = 69,102,020 and
+17,230 cycles in the layout build against W = 13,255,172, both in
+``turn_overfill`` (fills up to 120 cycles). In ``turn_prior_record`` the
+served lane's brick was read once on every seed, with 26 (full) and 8
+(layout) brick fills in its set, so the line stayed resident for the
+served lane.
 
 The top-level test ``cache_turns`` was run on seed 1 against the same
-cache. The following table gives its figures.
+cache, with the 1,536 rays of ``overfill.scene``. The following table
+gives its figures.
 
-====== ======= ===== ============ ============ ===========================
+====== ======= ===== ============ ============ ======
 Build  Cycles  Turns Longest turn Longest step Result
-====== ======= ===== ============ ============ ===========================
-full   86,768  237   1,063        8,557        pass
-layout 430,825 607   2,189        18,722       fails on its minimum of
-                                               1,000 turns
-====== ======= ===== ============ ============ ===========================
+====== ======= ===== ============ ============ ======
+full   175,696 521   1,161        11,373       pass
+layout 872,210 1,192 2,802        28,276       pass
+====== ======= ===== ============ ============ ======
 
-In both builds every one of the 768 results matched the model and no
-assertion fired, and no turn or step came near T or W. The layout run is
-listed in ``dv/known_failures.list``. On the same tree ``scene`` with
-``smoke.scene`` (seed 1), ``stress`` (seed 1) and ``scene`` with
-``shapes_small.scene`` (seed 2) passed in the full and the layout build.
-The stripped build was not run.
+In both builds every one of the 1,536 results matched the model and no
+assertion fired, and no turn or step came near T or W. The stripped build
+was not run.
 
 The cache unit bench ``dv/unit/bcache`` was run in the full build only, on
 the same tree. Seeds 1 and 2 stop on the assertion ``a_holder_out_of_mask``
 of ``chf_bcache_waiters`` (a holder both in the full-file mask and on its
-request) during the random traffic, at about cycle 18,370 and 960, and the
-runs are listed in ``dv/known_failures.list``. On seed 1 directed cases 0 to
-4 and 6 had passed by then, and ``holder_leaves`` had not finished. On
-seed 3 the random traffic and every other directed case passed, but
-``holder_leaves`` failed: its turn ended in exactly the cycle in which the
-FINISH pass reached the line allocation stage, yet the four claimers that
-allocated in the four cycles before it took ways of the held set, and
-rays of the case were still unfinished at cycle 40,000. The layout build
-of the bench was not run.
+request) during the random traffic, at simulation times 183,765 and 9,675,
+and the runs are listed in ``dv/known_failures.list``. On seed 1 directed
+cases 0 to 4 and 6 had passed by then. On seed 3 the random traffic and
+every other directed case passed, but ``holder_leaves`` failed: its turn
+ended in exactly the cycle in which the FINISH pass reached the line
+allocation stage, yet the four claimers that allocated in the four cycles
+before it took ways of the held set, and rays of the case were still
+unfinished at cycle 40,000. The layout build of the bench was not run.
 
 10 Formal proofs
 ================
