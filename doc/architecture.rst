@@ -605,50 +605,57 @@ invalidated. An indirection record ends at the first pass of the ray's next
 pass group, and a brick record at the last pass of that group, when these
 passes reach the cache's allocation stage. Those passes come after the
 compare of every pass of the group, and the way hit keeps its data for one
-more cycle, because a new fill cannot write it earlier. The record ends
-whatever the outcome of the group's lanes, also when a lane that hit is
-replayed for a third sub-bank entry or a fill beat, so no record outlives
-one pass group of its ray. Such a lane looks up again and can miss. A pass
-that still misses takes a new record in the same cycle, and a FINISH pass
-ends both records. The records of the priority ray are the one exception
-(section 7.5). The indirection cache and the brick cache follow the same
-rules. A filled MSHR is not free, so each miss holds its MSHR for one more
-loop of its waiters after the fill.
+more cycle, because a new fill cannot write it earlier. A brick record stays
+through a group in which a lane that hit replays for a third sub-bank entry
+or a fill beat, and the ray is then woken at once, so a pinned ray is never
+parked. A pass that still misses takes a new record in the same cycle, and
+a FINISH pass ends both records. The records of the priority ray are kept
+longer (section 7.5). The indirection cache and the brick cache follow the
+same rules. A filled MSHR is not free, so each miss holds its MSHR for one
+more loop of its waiters after the fill.
+
+A record names an MSHR, so a lane that finds its line resident takes no
+record and does not pin it. Such a line can be evicted before the ray's
+next pass, which then misses on it again.
 
 The victim of a primary miss is a way of its set that no live or filled MSHR
 holds. In the held set (section 7.5) only the priority ray takes a victim. A
-primary miss that finds none blocks. Its lane stays pending, the ray's bit is set in the way mask
-and the ray parks. A way is given back when a poison releases it or a filled
-MSHR frees. A way given back wakes every ray of the way mask, except in the
-held set, where it wakes only the priority ray. The end or the move of the
-hold also wakes the way mask. A block in the cycle of such a wake-up is
-woken at once. Issuing a pass group clears the ray's bit in the way mask.
+primary miss that finds none blocks. Its lane stays pending, the ray's bit
+is set in the way mask and the ray parks. A way is given back when a poison
+releases it or a filled MSHR frees. A way given back wakes every ray of the
+way mask, except in the held set, where it wakes only the priority ray. The
+end or the move of the hold also wakes the way mask. A block in the cycle of
+such a wake-up is woken at once. Issuing a pass group clears the ray's bit
+in the way mask.
 
 7.4 Full MSHR file
 ------------------
 
 A primary miss that finds no MSHR to allocate joins the full-file mask and
-parks. A freed MSHR is reserved for one ray, and that ray is woken. The
-priority ray's request is served first (section 7.5). Otherwise the ray is
-picked round-robin from the mask by a registered pick, which is used only
-while its ray is still in the mask and not in the cycle in which that ray
-issues a finish pass. The pick never names a ray that holds a reservation,
-nor the priority ray while its request is set. No ray without a reservation
+parks. An MSHR that is free and not reserved is reserved for one waiting
+ray, and that ray is woken. The condition is tested in every cycle, not only
+when an MSHR frees, so an MSHR that freed before its waiter joined the mask
+or before the priority ray's request was set is still reserved. The priority
+ray's request is served first (section 7.5). Otherwise the ray is picked
+round-robin from the mask by a registered pick, which is used only while its
+ray is still in the mask and not in the cycle in which that ray issues a
+finish pass. The pick never names a ray that holds a reservation, nor the
+priority ray while its request is set. No ray without a reservation
 allocates while the mask holds a ray or the priority ray's request is set,
-so every freed MSHR reaches a waiter.
+so every free MSHR reaches a waiter.
 
 A ray's next pass group carries its reservation and either allocates the
 reserved MSHR or releases it at the end of the group, and a released
-reservation is offered like a freed MSHR. A reservation granted while a
-group of the ray is already in the cache can be used by that group, and is
-otherwise carried by the next. A ray holds at most one reservation, and a
-pass of a ray that holds one allocates it and never meets a full file.
-Issuing a pass group, a finish included, clears the ray's full-file bit, so
-a ray of an aborted job leaves the mask with its finish pass. A ray whose
-pass leaves the output stage with a lane error has no further pass. It
-leaves both masks one cycle later, and a reservation granted to it is
-released then. Freeing a slot clears its bits in every mask and drops its
-reservation.
+reservation is offered like a freed MSHR. This holds for the priority ray as
+well. A reservation granted while a group of the ray is already in the cache
+can be used by that group, and is otherwise carried by the next. A ray holds
+at most one reservation, and a pass of a ray that holds one allocates it and
+never meets a full file. Issuing a pass group, a finish included, clears the
+ray's full-file bit, so a ray of an aborted job leaves the mask with its
+finish pass. A ray whose pass leaves the output stage with a lane error has
+no further pass. It leaves both masks one cycle later, and a reservation
+granted to it is released then. Freeing a slot clears its bits in every mask
+and drops its reservation.
 
 7.5 Priority turn
 -----------------
@@ -671,20 +678,26 @@ either cache, does one of the following:
   was displaced before (the displaced bit).
 
 The flag stays set through the ray's wake-ups, issues and replays. The flag
-and the displaced bit are cleared when the step completes, which is the
-write-back of the slot with action READY or DONE, and when the slot is
-freed. A finish by a result, an error line or an abort is a DONE
-write-back.
+and the displaced bit are cleared when the step ends, which is the first of
+the write-back of the slot with action READY or DONE, the issue of the ray's
+next STEP or FINISH group, and the free of the slot. At the top level a
+READY write-back always comes before the next STEP group, and a finish by a
+result, an error line or an abort is a DONE write-back. A FINISH group has
+no lane to serve, so its issue ends the step at once. A block in the cycle
+of a STEP issue belongs to the new step and sets the flag.
 
 When no ray holds the turn, it goes to the first slot with its starved flag
 set after the slot that held it last, in slot order and wrapping around.
 The pick is registered. It is made from the flags at the start of a cycle
-and lands in the next cycle if that slot's flag is still set and its slot is
-not freed in that cycle, and otherwise it is made again. The new holder is
-woken if it is parked. P keeps the turn until its write-back with action
-READY or DONE, or the free of its slot. No other event ends the turn. Because
-a flag is never cleared while its step is pending, the pointer passes every
-other slot at most once before it reaches a starved ray.
+and lands in the next cycle if that slot's flag is still set and its step
+does not end and its slot is not freed in that cycle. Otherwise the pick is
+dropped and made again in the next cycle. A pick made before the pointer
+last moved is not used. The new holder is woken if it is in the way mask or
+the full-file mask or holds a record, so a holder in flight with a record
+can make one early pass. P keeps the turn until its step ends. No other
+event ends the turn. Because a flag is never cleared while its step is
+pending, the pointer passes every other slot at most once before it reaches
+a starved ray.
 
 The served lane is P's lowest pending candidate. Candidates are placed in
 candidate order, so it is lane 0 of the first pass of each pass group that
@@ -692,26 +705,31 @@ P issues, and no two lanes of P are ever served at once. Only the served
 lane takes a record, merges, allocates, blocks or meets a full file. Another
 lane of P is served when it hits or takes a value without a read, and is
 otherwise left pending. The served lane wins the cycle's allocation against
-the other cache, and a fill beat never displaces its bank read (section 7.6).
-The served lane is decided when its outcome is SAMPLE, VALUE or ERROR.
+the other cache and is never displaced by a fill beat (section 7.6). The
+served lane is decided when its outcome is SAMPLE, VALUE or ERROR.
 
 P's state is kept as follows.
 
-* Reservation. When the served lane meets a full file in either cache and
-  P holds no reservation, P's request is set, and P does not join the
+* Reservation. P's request is set while its served lane waits on a full
+  file in either cache and P holds no reservation, and P does not join the
   full-file mask. A ray that takes the turn while it is in the mask leaves
-  it, and its request is set instead. The next MSHR that frees or
-  is released is reserved for P ahead of the round-robin of section 7.4,
-  and P is woken. P's reservation, a reservation it held when its turn
-  began included, is kept across its pass groups until the served lane
-  allocates it, the served lane is decided or the turn ends, and is then
-  released like any other. P holds at most one reservation.
+  it. If it holds a reservation it keeps that one and its request stays
+  clear, and otherwise its request is set. While the request is set, an
+  MSHR that is free and not reserved is reserved for P ahead of the
+  round-robin of section 7.4, and P is woken. The request ends at that
+  grant, at the issue of a FINISH group of P, when the served lane is
+  decided, when the turn ends and when P's slot is freed. P's reservation
+  is then carried and released by section 7.4. A group that releases it
+  unused has blocked or been decided, and the request is set again when the
+  served lane next meets a full file. P therefore holds at most one
+  reservation.
 * Hold. The set in which the served lane last blocked is held. From the
   next cycle no other ray allocates a way there, while hits and merges go
   on, and a way given back there is P's and wakes P. P does not join the
   way mask, so no other way given back wakes it. Only a block of the served
   lane moves the hold. It ends when the served lane allocates in the held
-  set, when the served lane is decided, or when the turn ends.
+  set, when the served lane is decided, at the issue of a FINISH group of P,
+  or when the turn ends.
 * Kept records. The records that the served lane takes in both caches, and
   the lines that they pin, are kept across P's pass groups, so P can be
   parked while it pins a line. A record that P held when its turn began
@@ -722,17 +740,24 @@ P's state is kept as follows.
   section 7.3 again, so those of a ray finished by an error line last until
   its slot is freed.
 
-The served lane therefore needs at most three events in each cache: an
-MSHR, which it gets at the next free, a way of its set, which it gets when
-the next way of the held set is given back, and its own fill. Nothing that
-P holds is taken from it in between, so a miss or replay of another lane,
-or another ray's allocation, never costs P its place. Only an invalidate of
-a line that P pins makes it start that cache again. While P waits for a
-brick MSHR it pins at most its indirection line, so the rule needs at least
-two MSHRs, which every build has. In the full build a set is exhausted only
-when eight of the 16 MSHRs hold ways in it, and the file is full only with
-16 misses outstanding, so the turn is expected to be rare there. Turns are
-counted through the probe of section 5.4 of the interface specification.
+In each cache the served lane therefore waits for at most four events in
+series: an MSHR, a way of the held set, an MSHR again when the group that
+carried the first one blocked on the set, and its own fill. A way given
+back in the held set stays P's and a kept record keeps its line, so a miss
+or replay of another lane, or another ray's allocation, never costs P its
+place. Only two cases make the lane look up again. An invalidate of a line
+that P pins, which only a commit can cause, restarts that cache. An
+indirection line that the served lane found resident is not pinned
+(section 7.3), so it can be evicted while the lane waits in the brick cache.
+The lane then misses on it once more, and if it blocks there the hold moves
+to the indirection set, which can cost one more MSHR and one more way in the
+brick cache. Its new indirection record is kept, so this happens at most
+once per lane. While P waits for a brick MSHR it pins at most its
+indirection line, so the rule needs at least two MSHRs, which every build
+has. In the full build a set is exhausted only when eight of the 16 MSHRs
+hold ways in it, and the file is full only with 16 misses outstanding, so
+the turn is expected to be rare there. Turns are counted through the probe
+of section 5.4 of the interface specification.
 
 7.6 Banks
 ---------
@@ -765,12 +790,14 @@ after it arrives.
 
 A fill beat writes one entry in both copies of four sub-banks, one in each
 bank of its half. It takes the first cycle in which no lane at the bank
-stage reads any of them, or the next cycle if it has already waited one, and
-then the lanes that read them replay. A beat that would displace the
-priority ray's served lane waits one cycle more instead. P has at most one
-pass group in flight and its served lane is in the first pass, so the beat
-then writes in a cycle without it, and no beat waits more than two cycles. A
-lookup that compared against a victim's old tag reads the banks one cycle
+stage reads any of them. A beat that has waited for one cycle is forced,
+so it writes in the following cycle, and the lanes that read those
+sub-banks then replay. The forced write is never held off. A cycle in which the beat waits
+while the priority ray's served lane is at the brick compare stage is not
+counted as a wait, so no beat is forced in the cycle of the served lane's
+bank read, and the served lane is never displaced. P has at most one pass
+group in flight and its served lane is in the first pass, so every beat
+writes within three cycles of its first offer. A lookup that compared against a victim's old tag reads the banks one cycle
 after the victim's MSHR is granted. Each MSHR has a settled flag that is set
 two cycles after its grant, and its beats are offered only once the flag is
 set, so such a read always returns the old line.
@@ -787,7 +814,7 @@ stripped 8    128    46,228
 layout   2    32     11,557
 ======== ==== ====== ================
 
-7.6 Tag stores
+7.7 Tag stores
 --------------
 
 Both caches keep their tags in flops (``chf_bcache_tags``), because every

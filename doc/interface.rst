@@ -670,27 +670,43 @@ priority turn of the design document (*Chiffonade-RTU design*, section 7.5).
 A ray is starved from the first cycle in which a lane of its current step
 blocks on a set with no way to give, finds no MSHR to allocate, loses the
 cycle's allocation to the other cache, or is displaced by a fill beat for
-the second time in the step, until that step completes. The turn goes
-round-robin over the ray slots to the starved rays, so a starved ray takes
-it after at most one turn of every other slot, and it keeps the turn until
-its step completes. Any ray's step therefore completes within the bound W
-below, counted from the first cycle in which the ray is starved. A ray that
-is never starved parks only on its own fills and merges, each of which wakes
-it within F of the miss.
+the second time in the step, until that step ends. A step ends at the ray's
+READY or DONE write-back, at the issue of its next STEP or FINISH group, or
+at the free of its slot. The turn goes round-robin over the ray slots to the
+starved rays, so a starved ray takes it after at most one turn of every
+other slot, and it keeps the turn until its step ends. Any ray's step
+therefore completes within the bound W below, counted from the first cycle
+in which the ray is starved. A ray that is never starved parks only on its
+own fills and merges, each of which wakes it within F of the miss.
 
 A turn serves the holder's pending lanes one at a time, lowest candidate
-first. Each lane takes at most one round, which in each cache holds up to
-three reads in series. The first is a wait for an MSHR, which frees only
-after its own fill and its waiters' next pass. The second is a wait for a
-way of a set whose ways were taken meanwhile by MSHRs allocated from later
-frees. The third is the lane's own fill. Each read is followed by a pass of
-the holder, which waits for its group in flight to return, for its place in
-the ready round-robin and for the pipeline from the pick to the brick
-allocation stage. An invalidate of a line that the holder pins, which only
-a commit can cause, costs one more round. The turn ends with the holder's
-write-back. A fill beat never displaces the holder's served lane, so beats
-add no passes to a turn, and a beat that the served lane holds off waits at
-most one cycle more.
+first. In each cache a lane waits for at most four reads in series. The
+first is a wait for an MSHR, which frees only after its own fill and its
+waiters' next pass. The second is a wait for a way of a set whose ways were
+taken meanwhile by MSHRs allocated from later frees. The third is a second
+wait for an MSHR, because a reservation that the holder's group carried
+while it blocked is released at the end of that group. The fourth is the
+lane's own fill. Each read is followed by a pass of the holder, which waits
+for its group in flight to return, for its place in the ready round-robin
+and for the pipeline from the pick to the brick allocation stage. An
+indirection line that the lane found resident is not pinned and can be
+evicted while the lane waits in the brick cache, which costs one more MSHR
+wait and one more way wait once per lane. An invalidate of a line that the
+holder pins, which only a commit can cause, costs one more round. A fill
+beat never displaces the served lane, so beats add no passes to a turn.
+
+The figures assume the following of the memory, which the unit cannot
+enforce:
+
+* Read bursts return in the order of their AR handshakes, and the first
+  beat of each is offered at most the memory latency after its handshake.
+* A write response returns at most the memory latency after its W beat.
+
+The unit queues each cache's fill requests in the order of their MSHR
+grants, and ``chf_mem`` grants fills ahead of the other reads, with one other
+read after every four fill grants. A memory that returns bursts out of order
+across IDs (section 2.1 allows it) keeps every result correct, but the
+bound then depends on how long that memory can hold one burst back.
 
 The following table gives the terms, with their figures for the full build,
 the stripped build and the layout build at a memory latency of 200 cycles,
@@ -699,46 +715,54 @@ latencies and the step loop latency of the design document (sections 3.7,
 3.9 and 7.1), its ready round-robin (section 4) and the MSHR, read and slot
 counts of CONFIG.
 
-==== ================================== =============================== ========== ========== =========
+==== ================================== =============================== ========== ========== ==========
 Term Meaning                            Value                           Full       Stripped   Layout
-==== ================================== =============================== ========== ========== =========
+==== ================================== =============================== ========== ========== ==========
 S    Ray slots                          CONFIG                          260        260        68
 G    Groups of 16 slots in the pick     ceil(S / 16)                    17         17         5
 N    Picks ahead of a ready slot        15 + 16 (G - 1)                 271        271        79
 R    Wait in the ready round-robin      2 N + 32                        574        574        190
-L    Step loop with two passes          Step loop latency + 1           106        99         106
-A    Pick to brick allocation stage     3 + 14 + 1 + 10 + 6             34         34         34
-Pa   Pass of a woken ray                L + R + A                       714        707        330
-F    Fill, grant to last beat written   4 + 216 + 200 + 3 x 16 x 16     1,444      1,444      1,444
-                                        + 16 x 16
-E    Error waiter to its slot free      2 L + R + (S - 1) + 202         1,247      1,233      671
-U    Fill to the free of its MSHR       max(Pa, E)                      1,247      1,233      671
-Ra   Wait for an MSHR                   F + U + 2 + Pa                  3,407      3,386      2,447
-Rb   Wait for a way of the held set     F + U + Pa                      3,405      3,384      2,445
-Rc   Own fill                           F + Pa                          2,158      2,151      1,774
-C    Round of one lane                  Pa + 2 (Ra + Rb + Rc)           18,654     18,549     13,662
-T    Turn                               8 C + L                         149,338    148,491    109,402
-H    Hand-over                          Registered pick                 2          2          2
-W    Wait of a starved ray, no commit   S (T + H)                       38,828,400 38,608,180 7,439,472
-W1   Added by each commit               C + 16                          18,670     18,565     13,678
-==== ================================== =============================== ========== ========== =========
+L    Step loop with two passes          Step loop latency + 1           108        101        108
+A    Pick to brick allocation stage     3 + 15 + 1 + 11 + 6             36         36         36
+Pa   Pass of a woken ray                L + R + A                       718        711        334
+F    Fill, grant to last beat written   4 + 2 x 200 + 3 x 16 x 16       1,750      1,750      1,750
+                                        + 36 x 16 + 2
+E    Error waiter to its slot free      2 L + R + (S - 1) + 202         1,251      1,237      675
+U    Fill to the free of its MSHR       max(Pa, E)                      1,251      1,237      675
+Ra   Wait for an MSHR                   F + U + 2 + Pa                  3,721      3,700      2,761
+Rb   Wait for a way of the held set     F + U + Pa                      3,719      3,698      2,759
+Rc   Own fill                           F + Pa                          2,468      2,461      2,084
+K    Round of one lane in one cache     2 Ra + Rb + Rc                  13,629     13,559     10,365
+C    Rounds of one lane                 Pa + 2 K + Ra + Rb              35,416     35,227     26,584
+T    Turn                               8 C + L                         283,436    281,917    212,780
+H    Hand-over                          2 + (S - 1)                     261        261        69
+W    Wait of a starved ray, no commit   S (T + H)                       73,761,220 73,366,280 14,473,732
+W1   Added by each commit               C + 16                          35,432     35,243     26,600
+==== ================================== =============================== ========== ========== ==========
 
 The terms are made up as follows. N holds 15 other members of the ray's own
 group and one pick of each other group between two picks of its group. Every
 pick can be followed by a record of two passes, and the pass FIFO can hold
 32 passes ahead, which gives R. A counts the pick to the issue (3),
-``chf_box`` (14), the pass FIFO (1), ``chf_xform`` (10) and ``chf_bcache`` up
+``chf_box`` (15), the pass FIFO (1), ``chf_xform`` (11) and ``chf_bcache`` up
 to its brick allocation stage (6). F allows 4 cycles from the grant to the
-read request, one read of 16 beats to complete when all 32 read entries are
-busy (216), the memory latency, and then every beat ahead on the read
-channel: 16 fills of 16 beats at up to three cycles each at the banks, and
-16 other bursts of 16 beats. E is the time for which a waiter finished by an
+read request and the memory latency twice, once for the read entries that
+the request waits for and once for its own burst. Ahead of its last beat the
+read channel carries at most 52 bursts of 16 beats: the 32 reads that can be
+outstanding at the request, 15 other fills and 4 other reads granted ahead
+of it, and its own. At most 16 of them are brick fills, whose beats take up
+to three cycles each at the banks. A beat is written two cycles after it
+arrives at the earliest. E is the time for which a waiter finished by an
 error line pins the line. Its group in flight returns, it issues again,
 finds the error line and writes back, and its result then waits behind up
 to S - 1 others in the done queue and for a write response of 200 cycles.
-The slot free follows two cycles later. A commit can invalidate a line that
-the holder pins, which costs one round, and places 16 copy tokens ahead in
-the ready round-robin, which gives W1.
+The slot free follows two cycles later. C holds the first pass, one round
+in each cache and the MSHR and way waits of an indirection line evicted
+during the brick wait. H is the registered pick and one dropped pick for
+each other slot whose step ends in the cycle in which the pick would land.
+A commit can invalidate a line that the holder pins, which costs one
+round, and places 16 copy tokens ahead in the ready round-robin, which
+gives W1.
 
 The following table gives the probe by which a test counts and times turns.
 It is a field of the statistics record of ``chf_bcache`` (``bcache_stat_t``),
@@ -748,9 +772,10 @@ present in every build.
 Field          Width Meaning
 ============== ===== ==========================================================
 ``turn_start`` 1     A turn lands in this cycle
-``turn_end``   1     The turn ends in this cycle (READY or DONE write-back, or
-                     slot free of the holder)
-``turn_slot``  9     The holder's slot, valid while a turn is held
+``turn_end``   1     The turn ends in this cycle (the holder's step ends or its
+                     slot is freed)
+``turn_slot``  9     The holder's slot, valid from the cycle after
+                     ``turn_start`` while the turn is held
 ============== ===== ==========================================================
 
 A testbench can check that every turn lasts at most T cycles, that no slot
@@ -1012,13 +1037,15 @@ Lanes of one pass on one entry of a sub-bank    Served by one read
 Lanes of one pass on different entries of one   Two entries are read, taken in lane order. A
 sub-bank                                        lane that needs a third entry in any bank
                                                 replays. Results are unchanged
-Fill beat and lanes on a sub-bank that it       The beat yields for at most one cycle, then
-writes                                          writes, and those lanes replay. Every lane
-                                                that hit on the sub-bank holds the beat off,
-                                                a lane that replays for a third entry
-                                                included. The served lane of the priority
-                                                ray (section 5.4) holds it off one cycle
-                                                more and is never displaced
+Fill beat and lanes on a sub-bank that it       The beat yields for at most one counted
+writes                                          cycle, then writes, and those lanes replay.
+                                                Every lane that hit on the sub-bank holds the
+                                                beat off, a lane that replays for a third
+                                                entry included. A cycle in which the beat
+                                                waits while the served lane of the priority
+                                                ray (section 5.4) is one cycle from its bank
+                                                read is not counted, so that lane is never
+                                                displaced
 Two lanes missing on two bricks in one cycle    One MSHR is allocated, the other lane replays
 Lookup in the cycle a fill ends                 The lookup sees the line valid (a hit), or, if
                                                 it merged, the ray is woken in the same cycle
@@ -1053,20 +1080,24 @@ live MSHRs or filled lines not yet looked up    poison, or a filled MSHR freed),
                                                 and no other ray allocates there meanwhile.
                                                 The ray is starved, and the bound of section
                                                 5.4 holds
-Primary miss with every MSHR live or filled     The ray waits for a freed MSHR, which is
+Primary miss with every MSHR live or filled     The ray waits for a free MSHR, which is
                                                 reserved for one waiting ray, round-robin.
-                                                The priority ray's served lane is reserved
-                                                the next freed or released MSHR ahead of the
-                                                others, and keeps it until it allocates
+                                                While the priority ray's served lane waits
+                                                on a full file and the ray holds no
+                                                reservation, a free MSHR is reserved for it
+                                                ahead of the others. Its next pass group
+                                                allocates it or releases it at its end
 Turn pick in the cycle its slot is freed, or    The pick is dropped and made again from the
-its step completes                              flags of the next cycle
+its step ends                                   flags of the next cycle
 Several rays starved at once                    The turn goes to them in slot order, starting
                                                 after the slot that held it last
 Way given back in the held set in the cycle     The way is the priority ray's. No other ray
 the hold is set or moved                        allocates in the held set from the cycle after
                                                 the block that set it
-Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR
-frees
+Ray joining those waiters in the cycle an MSHR  The ray can be picked for that MSHR, which
+frees                                           stays free and unreserved until a waiter is
+                                                picked. The same holds for the priority
+                                                ray's request set in that cycle
 Reservation not used by its ray's next pass     It passes to another waiting ray, which is
                                                 woken
 Abort of a job whose rays wait on a full MSHR   Each aborted ray leaves the full-file waiters
