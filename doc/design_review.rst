@@ -464,12 +464,13 @@ the findings.
      - The set owner and its turn rules are replaced by the priority
        turn of the design document (section 7.5). A ray that finds the
        file full or its set held is starved, and the turn reaches it
-       after at most one turn of every other slot. The holder's served
-       lane is reserved the next freed MSHR ahead of the round-robin and
-       keeps it, and the set in which it blocked is held until it
-       allocates there, so no other ray can take either from it. The
-       bound is given in section 5.4 of the interface specification
-     - To be covered by ``turn_full_file``, ``make model``
+       after at most one turn of every other slot. While the holder's
+       served lane waits on a full file, a free MSHR is reserved for it
+       ahead of the round-robin, and the set in which it blocked is held
+       until it allocates there, so no other ray can take either from
+       it. The bound is given in section 5.4 of the interface
+       specification
+     - ``dv/unit/bcache_turn`` (``turn_full_file``), ``make model``
        (``protocol-no-priority``, ``protocol-two-ray``)
    * - C5
      - A turn that ends one cycle after the picked waiter issued picks
@@ -613,7 +614,7 @@ The following table gives the faults found.
        passes a ray in flight. The holder's reservation request is
        served ahead of every other full-file waiter, whether or not the
        holder is in the mask
-     - To be covered by ``turn_in_flight``, ``make model``
+     - ``dv/unit/bcache_turn`` (``turn_in_flight``), ``make model``
        (``protocol-old-flag``, ``protocol-two-ray``)
    * - G2
      - A turn ends when a group of the owner returns without finding its
@@ -625,9 +626,10 @@ The following table gives the faults found.
      - The holder's records in both caches are kept until its served
        lane is decided, so its indirection line stays pinned while its
        brick lane waits, and the turn ends only at the holder's READY or
-       DONE write-back or its slot free, never at a group's return
-     - To be covered by ``turn_ind_evict``. The message model has
-       one cache (protocol models document, section 2)
+       DONE write-back, the issue of its next STEP or FINISH group or its
+       slot free, never at a group's return
+     - ``dv/unit/bcache_turn`` (``turn_ind_evict``). The message model
+       has one cache (protocol models document, section 2)
    * - G3
      - No model or proof reaches an owner that meets a full MSHR file. In
        the formal build, a set with every way held fills both MSHRs, and
@@ -766,11 +768,11 @@ The following table gives the faults found.
      - Medium
      - The holder's reservation request is set only while it holds no
        reservation, a ray that holds one allocates it in every pass and
-       never meets a full file, and the holder's reservation is kept
-       until its served lane allocates it or is decided. A ray therefore
-       holds at most one reservation
-     - To be covered by ``turn_one_reservation``, ``make model``
-       (``protocol-two-ray``)
+       never meets a full file, and a reservation that a group does not
+       use is released at the end of that group, the holder's included. A
+       ray therefore holds at most one reservation
+     - ``dv/unit/bcache_turn`` (``turn_one_reservation``), ``make model``
+       (``protocol-two-ray``, ``protocol-four-ray``)
    * - O2
      - The owner's indirection line is not pinned while it waits flagged, so
        another ray can take its way, the owner's reservation is spent on
@@ -779,8 +781,8 @@ The following table gives the faults found.
      - The holder's indirection record is kept until its served lane is
        decided, so the reservation serves the brick miss behind a pinned
        entry (design document, section 7.5)
-     - To be covered by ``turn_ind_evict``. The message model has
-       one cache (protocol models document, section 2)
+     - ``dv/unit/bcache_turn`` (``turn_ind_evict``,
+       ``turn_ind_thrash``). The message model has one cache
    * - O3
      - The owner, flagged on a full file, is finished with MEM_ERROR by an
        error line of another candidate, without a finish pass, so its flag,
@@ -791,7 +793,7 @@ The following table gives the faults found.
        turn and clears the starved flag. Any ray whose pass leaves the
        output stage with a lane error leaves both masks one cycle later
        and releases a reservation granted to it, the holder included
-     - To be covered by ``turn_error_line``
+     - ``dv/unit/bcache_turn`` (``turn_error_line``)
    * - O4
      - A pick registered with the owner's flag set names the owner in the
        cycle its FINISH issues, so an MSHR freed in that cycle is reserved
@@ -801,7 +803,8 @@ The following table gives the faults found.
        cycle in which its ray issues a finish pass. The turn pick lands
        only on a slot whose flag is still set and which is not freed in
        that cycle
-     - To be covered by ``turn_finish_pick``
+     - ``make model`` (``protocol-two-ray``, abort with the holder's
+       finish pass). Not covered in simulation
    * - O5
      - The two-group bound of the design document counts from events that
        can come before the owner's set is known, so the wait is set by later
@@ -810,7 +813,8 @@ The following table gives the faults found.
      - The bound is stated once, with every term, in section 5.4 of the
        interface specification, and counts from the first cycle in which
        the ray is starved
-     - Reading
+     - Reading. The watchdogs of ``dv/unit/bcache_turn`` and
+       ``cache_turns`` check W
    * - O6
      - The way-mask bound was given as RAYS turns, while the mask covers
        every ray slot, the reserved ones included
@@ -818,7 +822,7 @@ The following table gives the faults found.
      - The turn's round-robin covers every ray slot, the reserved ones
        included, and the bound counts S turns (260, 68 in the layout
        build)
-     - Reading, to be covered by ``turn_all_starved``
+     - Reading. A test with every slot starved at once is not covered
    * - O7
      - A group of the owner whose lane of the owned set replays because
        another lane allocated for a line of another set ends the turn with
@@ -829,7 +833,7 @@ The following table gives the faults found.
        pending, and the holder's other lanes are served only by hits, so
        another lane's allocation never ends the turn or costs the served
        lane its way
-     - To be covered by ``turn_two_lanes``
+     - ``dv/unit/bcache_turn`` (``turn_two_lanes``)
    * - O8
      - The README still listed the owner bench as failing and the kept turn
        as not built
@@ -892,3 +896,143 @@ The following table gives the faults found.
        Section 6 of the design document now says so
      - Reading. S1 with CONTROL.ENABLE set early has no top-level test yet
        (known issue)
+
+11 Review of the priority turn
+==============================
+
+The priority turn of the design document (section 7.5) and its bound
+(interface specification, section 5.4) were reviewed after the first RTL of
+the rule was built. Rows F1 to F6 are the faults that the review found in
+the text. Rows D1 to D3 are the places where that RTL departed from the
+text because checks of other units forbid the text, and D4 is the probe
+timing that the cache testbench found. The bound was also recomputed from
+the present stage tables, with ``chf_box`` at 15 cycles, ``chf_xform`` at
+11, a step loop of 107 cycles (100 stripped) and the fill head register.
+
+The following table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 20 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - The holder's request was set in the cycle in which an MSHR freed and
+       was taken only by MSHRs freed afterwards. With no other ray in the
+       full-file mask the free MSHR stayed unreserved, no other ray could
+       allocate it while the request was set, and the formal build's two
+       MSHRs hung
+     - High
+     - The request is a level, set while the served lane waits on a full
+       file and the holder holds no reservation, and an MSHR that is free
+       and not reserved is reserved in any cycle in which a waiter or the
+       request is there (design document, sections 7.4 and 7.5)
+     - ``make model`` (``protocol-edge-request`` must fail, the other
+       runs pass). ``dv/unit/bcache_turn`` (``turn_one_reservation``,
+       MSHRs freed 0 to 9 cycles before the holder's issue)
+   * - F2
+     - The holder's request had no stated end, so a holder decided by an
+       error line or ended by a FINISH kept blocking every allocation
+       without a reservation
+     - High
+     - The request ends at its grant, at the issue of a FINISH group of
+       the holder, when the served lane is decided, when the turn ends and
+       at the free of the holder's slot
+     - ``dv/unit/bcache_turn`` (``turn_error_line``), ``make model``
+       (``protocol-two-ray``, abort of the holder)
+   * - F3
+     - An indirection hit takes no record, so the served lane's
+       indirection line is not pinned while the lane waits in the brick
+       cache. Its eviction sends the lane round the indirection cache
+       again and can move the hold off the brick set, which the round of
+       the bound did not count
+     - Medium
+     - The bound counts one more MSHR wait and one more way wait of the
+       brick cache per lane (term C). The new indirection record is kept,
+       so this happens at most once per lane. No way to pin a resident
+       line is added
+     - ``dv/unit/bcache_turn`` (``turn_ind_evict``, one second read of
+       the line allowed in the turn)
+   * - F4
+     - The fill term F assumed that the memory returns read bursts in
+       request order and that ``chf_mem`` serves a fill at the next free
+       read entry, neither of which the text stated
+     - Medium
+     - The specification states the memory's order and latency that the
+       bound assumes, and F counts the fills and other reads that
+       ``chf_mem`` can grant ahead of a fill (interface specification,
+       section 5.4)
+     - Not covered. The testbench memory can reorder bursts across IDs,
+       which the bound does not cover
+   * - F5
+     - A turn pick that lands on a slot whose step ends in that cycle is
+       dropped and made again, so the hand-over can take more than the 2
+       cycles of H
+     - Medium
+     - H counts one dropped pick for each other slot. A slot that is
+       picked and dropped twice in one hand-over needs a step that
+       starts, starves and ends within it, which H does not count
+     - Not covered
+   * - F6
+     - A full-file waiter that holds a round-robin reservation and then
+       takes the turn could also have its request set and be reserved a
+       second MSHR
+     - Low
+     - A ray that takes the turn while it holds a reservation keeps that
+       one and its request stays clear. Only a ray without a reservation
+       has its full-file bit turned into the request
+     - ``make model`` (invariants "one reservation per ray" and "holder's
+       request only without a reservation", ``protocol-two-ray``,
+       ``protocol-four-ray``), ``dv/unit/bcache_turn``
+       (``turn_one_reservation``)
+   * - D1
+     - The text held off a forced fill beat that would displace the served
+       lane. ``chf_bcache_fill`` asserts that a forced beat writes in the
+       cycle in which it is forced, and the cache testbench's bank model
+       expects that write, so the RTL kept the old beat rule and the served
+       lane could be displaced. Displaced passes are not bounded by any
+       count of beats, and the assertion that a served lane on its pinned
+       line is decided fires in ``turn_overfill`` and ``cache_turns``
+     - High
+     - A forced beat always writes at once. A cycle in which a beat waits
+       while the served lane is at the brick compare stage is not counted
+       as a wait, so no beat is forced in the cycle of the served lane's
+       bank read, and every beat writes within three cycles of its first
+       offer (design document, section 7.6)
+     - ``dv/unit/bcache_turn`` (``turn_overfill``), ``cache_turns``. Both
+       fail until the RTL and the bank model follow the rule (known issue)
+   * - D2
+     - The text kept the holder's reservation across its pass groups. The
+       cache testbench's check that no reservation is kept unused past its
+       group encodes the release of section 7.4, and the RTL released the
+       holder's reservation like any other
+     - Medium
+     - The release at the end of an unused group applies to the holder.
+       Its request is set again when the served lane next meets a full
+       file, and the bound counts a second MSHR wait in each cache (term
+       K)
+     - ``dv/unit/bcache`` (check "reservation of MSHR n kept unused"),
+       ``make model`` (``protocol-two-ray``, ``protocol-four-ray``)
+   * - D3
+     - The text ended the turn only at the holder's READY or DONE
+       write-back or its slot free, while the RTL also ends it at the issue
+       of the holder's next STEP or FINISH group. A FINISH group has no
+       lane, and the cache testbench has no write-back to end a turn on
+     - Low
+     - The step ends at the first of the write-back, the issue of the next
+       STEP or FINISH group and the slot free, and the turn, the starved
+       flag and the displaced bit end with it
+     - ``make model`` (``protocol-two-ray``, the holder's finish issue
+       ends its turn). Not covered in simulation, because the turn cases
+       drive no FINISH pass
+   * - D4
+     - ``turn_slot`` shows the holder from the cycle after ``turn_start``,
+       while the probe table said it was valid in the ``turn_start`` cycle
+     - Low
+     - The probe table gives ``turn_slot`` as valid from the cycle after
+       ``turn_start``
+     - ``dv/unit/bcache_turn`` (every case)
