@@ -682,8 +682,10 @@ and the displaced bit are cleared when the step ends, which is the first of
 the write-back of the slot with action READY or DONE, the issue of the ray's
 next STEP or FINISH group, and the free of the slot. At the top level a
 READY write-back always comes before the next STEP group, and a finish by a
-result, an error line or an abort is a DONE write-back. A FINISH group has
-no lane to serve, so its issue ends the step at once. A block in the cycle
+result, an error line or an abort is a DONE write-back. The cache takes a
+group's issue in the cycle in which its first pass reaches the line
+allocation stage (section 7.1). A FINISH group has no lane to serve, so its
+issue ends the step at once. A block in the cycle
 of a STEP issue belongs to the new step and sets the flag.
 
 When no ray holds the turn, it goes to the first slot with its starved flag

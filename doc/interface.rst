@@ -671,8 +671,9 @@ A ray is starved from the first cycle in which a lane of its current step
 blocks on a set with no way to give, finds no MSHR to allocate, loses the
 cycle's allocation to the other cache, or is displaced by a fill beat for
 the second time in the step, until that step ends. A step ends at the ray's
-READY or DONE write-back, at the issue of its next STEP or FINISH group, or
-at the free of its slot. The turn goes round-robin over the ray slots to the
+READY or DONE write-back, at the issue of its next STEP or FINISH group
+(the cycle in which its first pass reaches the cache's line allocation
+stage), or at the free of its slot. The turn goes round-robin over the ray slots to the
 starved rays, so a starved ray takes it after at most one turn of every
 other slot, and it keeps the turn until its step ends. Any ray's step
 therefore completes within the bound W below, counted from the first cycle
@@ -680,7 +681,7 @@ in which the ray is starved. A ray that is never starved parks only on its
 own fills and merges, each of which wakes it within F of the miss.
 
 A turn serves the holder's pending lanes one at a time, lowest candidate
-first. In each cache a lane waits for at most four reads in series. The
+first. In each cache a lane waits for at most four events in series. The
 first is a wait for an MSHR, which frees only after its own fill and its
 waiters' next pass. The second is a wait for a way of a set whose ways were
 taken meanwhile by MSHRs allocated from later frees. The third is a second
