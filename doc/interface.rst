@@ -673,9 +673,9 @@ cycle's allocation to the other cache, or is displaced by a fill beat for
 the second time in the step, until that step ends. A step ends at the ray's
 READY or DONE write-back, at the issue of its next STEP or FINISH group
 (the cycle in which its first pass reaches the cache's line allocation
-stage), or at the free of its slot. The turn goes round-robin over the ray slots to the
-starved rays, so a starved ray takes it after at most one turn of every
-other slot, and it keeps the turn until its step ends. Any ray's step
+stage), or at the free of its slot. The turn goes round-robin over the ray
+slots to the starved rays, so a starved ray takes it after at most one turn
+of every other slot, and it keeps the turn until its step ends. Any ray's step
 therefore completes within the bound W below, counted from the first cycle
 in which the ray is starved. A ray that is never starved parks only on its
 own fills and merges, each of which wakes it within F of the miss.
@@ -687,7 +687,7 @@ waiters' next pass. The second is a wait for a way of a set whose ways were
 taken meanwhile by MSHRs allocated from later frees. The third is a second
 wait for an MSHR, because a reservation that the holder's group carried
 while it blocked is released at the end of that group. The fourth is the
-lane's own fill. Each read is followed by a pass of the holder, which waits
+lane's own fill. Each event is followed by a pass of the holder, which waits
 for its group in flight to return, for its place in the ready round-robin
 and for the pipeline from the pick to the brick allocation stage. An
 indirection line that the lane found resident is not pinned and can be

@@ -40,8 +40,11 @@ finish pass frees its slot, and a new ray takes it.
 The starved flag, the turn, the holder's request, the hold and the kept
 records follow the design document, section 7.5. A way given back in the
 held set wakes only the holder, and one given back elsewhere wakes the way
-mask. The holder's reservation stays with it across its groups. A filled
-MSHR frees in the step in which its last pin ends. The full-file pick and
+mask. A group that carries a reservation and does not use it releases it,
+the holder's included, and the holder's request is set again at its next
+full-file lookup. The request is a level, so any free MSHR that is not
+reserved can be reserved for it. The holder's FINISH issue ends its step and
+its turn. A filled MSHR frees in the step in which its last pin ends. The full-file pick and
 the turn pick are steps of their own, which land at any later step. The
 full-file pick may name any waiter, which allows more orders than the
 round-robin pointer, so a ray can be starved by it and must then be served
@@ -49,12 +52,15 @@ by the turn. The turn pick may name any starved ray that no other starved
 ray has seen take a turn since its own flag was set, which every order of
 the design's slot pointer meets.
 
-Three parts of the rule are taken out, one at a time, in runs that must
+Four parts of the rule are taken out, one at a time, in runs that must
 fail: the flag kept through issues (``FLAG_KEPT_IN_FLIGHT``), the hold on
 the holder's set (``HOLD_KEPT``), without which the holder waits in the way
-mask like any other ray, and the holder's request ahead of the round-robin
-(``PRIORITY_RESERVATION``). The run without the hold has five slots, so that
-a third brick of set 0 lets another ray take the way again.
+mask like any other ray, the holder's request ahead of the round-robin
+(``PRIORITY_RESERVATION``), and the request as a level
+(``REQUEST_LEVEL``), without which an MSHR that was already free when the
+request rose is never reserved for the holder. The run without the hold has
+five slots, so that a third brick of set 0 lets another ray take the way
+again.
 
 1.2 Pipeline model
 ------------------
@@ -105,7 +111,7 @@ counterexample.
      - 2
      - 3
      - 2 x 1
-     - error fills, one abort, depth 13, no drain check, no covers
+     - error fills, one abort, depth 12, no drain check, no covers
    * - chf_cache_protocol, two rays
      - 2
      - 2
@@ -130,6 +136,12 @@ counterexample.
      - 3
      - 2 x 1
      - holder waits in the round-robin
+   * - chf_cache_protocol, edge request
+     - 2
+     - 2
+     - 3
+     - 2 x 1
+     - holder's request taken on its rising edge
    * - chf_cache_pipeline
      - 2
      - 2
@@ -142,8 +154,8 @@ The message model leaves out the following:
 - Pipeline timing. Every lookup, fill and invalidate is atomic, and a step's
   issue and lookup are one step.
 - Fill beats, the fill FIFO and the bank stage, and with them the fill beats
-  that can displace a lane, the displaced bit and the served lane's hold-off
-  of a forced beat.
+  that can displace a lane, the displaced bit and the uncounted wait of a
+  beat in the cycle before the served lane's bank read.
 - Lanes. A step has one candidate and a group one pass, so the holder's
   other lanes, the served lane's choice and the holder's two records in one
   step are not checked.
@@ -158,7 +170,8 @@ The message model leaves out the following:
 - The order of the two round-robin pointers, which the model replaces by
   freer picks (section 1.1).
 - The release of an unused reservation at the group's return. It is
-  released at the lookup, which only allows more orders.
+  released at the lookup, which only allows more orders. The holder's
+  request is therefore set again only by a later lookup, as in the design.
 - The drain check in the four-ray and two-ray runs, and the covers in the
   four-ray run. With the drain check the two-ray run passed 2.4 million
   states in 300 s without finishing (1.6 million without error fills), and
@@ -169,8 +182,9 @@ The message model leaves out the following:
 
 The pipeline model leaves out the following:
 
-- The priority turn. The served lane's hold-off of a forced fill beat, the
-  holder's request ahead of the registered pick and the starved flag, which
+- The priority turn. The uncounted beat wait before the served lane's bank
+  read, the holder's request ahead of the registered pick and the starved
+  flag, which
   the rule reads at the bank and allocation stages in cycles after they are
   written, are not stepped cycle by cycle.
 - Invalidates, copy tokens, poisoned MSHRs, error fills and abort, which the
@@ -466,8 +480,8 @@ the counterexample of section 6 that forced it.
        in whichever pass group its primary miss comes. A group that
        carried the reservation and did not use it releases it, which the
        message model does at the lookup and the design at the return.
-       The holder keeps its reservation across its groups until its
-       served lane allocates it or is decided, or its turn ends. The
+       The holder's reservation follows the same rule, and its request
+       is set again when its served lane next meets a full file. The
        slot free drops any reservation (rule 21).
      - Architecture 7.4, 7.5
    * - 20
@@ -505,11 +519,12 @@ the counterexample of section 6 that forced it.
      - Decided
    * - 25
      - The starved flag is set by a block or a full file of a lane of
-       the step and cleared only at the step's READY or DONE write-back
-       or the slot free. When no ray holds the turn it goes to a starved
-       ray by a registered pick, and the new holder is woken. No slot
-       takes the turn twice while a starved ray waits. The holder keeps
-       the turn until its write-back or its slot free.
+       the step and cleared only when the step ends, at its READY or
+       DONE write-back, at the issue of the ray's next STEP or FINISH
+       group, or at the slot free. When no ray holds the turn it goes to
+       a starved ray by a registered pick, and the new holder is woken.
+       No slot takes the turn twice while a starved ray waits. The holder
+       keeps the turn until its step ends or its slot is freed.
      - Architecture 7.5
    * - 26
      - A new wait that meets a record still held is not recorded. The
@@ -522,15 +537,19 @@ the counterexample of section 6 that forced it.
    * - 27
      - The holder's full-file lookup sets its request instead of its
        full-file bit, and a ray that takes the turn from the full-file
-       mask has its bit turned into the request. The next open MSHR is
-       reserved for the holder ahead of every other waiter. The holder's
+       mask has its bit turned into the request. A ray that takes the
+       turn with a reservation keeps it and sets no request. While the
+       request is set, any open MSHR is reserved for the holder ahead of
+       every other waiter. The request ends at that grant, at the
+       holder's FINISH issue, when the served lane is decided and when
+       the turn ends. The holder's
        block holds its set, where no other ray allocates, and a way
        given back there wakes only the holder. The hold ends when the
        holder allocates there, its served lane is decided or the turn
        ends, and its end wakes the way mask. The holder's records end
        when its served lane is decided or an invalidate poisons or frees
        their MSHR.
-     - Architecture 7.5, sections 6.10 to 6.12
+     - Architecture 7.5, sections 6.10 to 6.13
 
 6 Counterexamples
 =================
@@ -541,7 +560,7 @@ to be driven by a directed top-level test that reproduces the trace and
 checks the rule that fixed it. Rays are A, B, C and D, slots s0 to s2, MSHRs
 M0 and M1. Sections 6.1 to 6.9 were found by earlier versions of the models
 (one set, two ray slots and, for section 6.8, groups of two passes) and
-still hold for the present rule. Sections 6.10 to 6.12 are the runs of
+still hold for the present rule. Sections 6.10 to 6.13 are the runs of
 section 2 with a part of the priority turn taken out.
 
 6.1 C1, reservation kept by a freed ray slot

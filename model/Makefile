@@ -15,13 +15,14 @@ TWO_RAY   := $(BUILD_DIR)/chf_cache_protocol_two_ray
 OLD_FLAG  := $(BUILD_DIR)/chf_cache_protocol_old_flag
 LOOSE     := $(BUILD_DIR)/chf_cache_protocol_loose_hold
 NO_FIRST  := $(BUILD_DIR)/chf_cache_protocol_no_priority
+EDGE      := $(BUILD_DIR)/chf_cache_protocol_edge_request
 PIPELINE  := $(BUILD_DIR)/chf_cache_pipeline
 
 # Search depth of the four-ray run, which does not finish inside the limit
 FOUR_RAY_DEPTH ?= 12
 
 PROTOCOL_RUNS := protocol-four-ray protocol-two-ray protocol-old-flag \
-                 protocol-loose-hold protocol-no-priority
+                 protocol-loose-hold protocol-no-priority protocol-edge-request
 
 .PHONY: all protocol $(PROTOCOL_RUNS) pipeline clean
 
@@ -81,7 +82,12 @@ $(LOOSE).m: chf_cache_protocol.m
 $(NO_FIRST).m: chf_cache_protocol.m
 	$(call variant,RAY_COUNT:2 PRIORITY_RESERVATION:false COVERS:false DRAIN_CHECK:false)
 
-$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(PIPELINE): %: %.c
+# The holder's request taken on its rising edge, so an MSHR already free
+# when it rises is missed
+$(EDGE).m: chf_cache_protocol.m
+	$(call variant,RAY_COUNT:2 REQUEST_LEVEL:false COVERS:false DRAIN_CHECK:false)
+
+$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(EDGE) $(PIPELINE): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # ----------------------------------------------------------------------------
@@ -134,6 +140,9 @@ protocol-loose-hold: $(LOOSE)
 
 protocol-no-priority: $(NO_FIRST)
 	$(call run_failing_model,MSHR reserved past the holder)
+
+protocol-edge-request: $(EDGE)
+	$(call run_failing_model,free MSHR reaches the holder's request)
 
 pipeline: $(PIPELINE)
 	$(run_model)

@@ -17,6 +17,7 @@ const
   FLAG_KEPT_IN_FLIGHT  : true;
   HOLD_KEPT            : true;
   PRIORITY_RESERVATION : true;
+  REQUEST_LEVEL        : true;
 
   -- Error fills, the abort and the drain check can be left out of a run to
   -- save states. Without the drain check traffic never stops, and only the
@@ -71,6 +72,7 @@ type
     waiters  : array [ray_t] of boolean;
     reserved : boolean;
     owner    : ray_t;
+    missed   : boolean;
   end;
 
   -- Read tracker entry of an MSHR's fill, with a ghost bit marking data read
@@ -263,8 +265,23 @@ end;
 
 procedure free_mshr(m : mshr_t);
 begin
-  mshr[m].state := MSHR_FREE;
+  mshr[m].state  := MSHR_FREE;
+  mshr[m].missed := false;
   undefine mshr[m].slot;
+end;
+
+-- A request taken on its rising edge only sees MSHRs that free later, so
+-- an MSHR already free when it rises is missed
+procedure set_request();
+begin
+  turn.request := true;
+  if !REQUEST_LEVEL then
+    for m : mshr_t do
+      if open_mshr(m) then
+        mshr[m].missed := true;
+      end;
+    end;
+  end;
 end;
 
 -- A filled MSHR frees, and gives its way back, in the step in which its
@@ -287,6 +304,7 @@ begin
     if mshr[m].reserved & mshr[m].owner = r then
       assert mshr[m].state = MSHR_FREE "reserved MSHR in use";
       mshr[m].reserved := false;
+      mshr[m].missed   := false;
       undefine mshr[m].owner;
     end;
   end;
@@ -366,8 +384,8 @@ begin
   turn.passes  := 0;
   ray[q].way   := false;
   if ray[q].full & PRIORITY_RESERVATION then
-    ray[q].full  := false;
-    turn.request := true;
+    ray[q].full := false;
+    set_request();
   end;
   wake(q);
 end;
@@ -410,7 +428,8 @@ begin
   end;
 end;
 
--- A finish pass makes no lookup and ends the ray's records
+-- A finish pass makes no lookup and ends the ray's records. Its issue ends
+-- the step, and with it the flag and a turn that the ray holds.
 procedure issue_finish(r : ray_t);
 begin
   ray[r].state := RAY_FLIGHT;
@@ -418,6 +437,7 @@ begin
   ray[r].full  := false;
   ray[r].way   := false;
   end_records(r);
+  step_done(r);
 end;
 
 -- The record of an earlier group ends at the next pass, except the
@@ -455,8 +475,9 @@ begin
     end_hold();
   end;
   clear_line(e);
-  mshr[m].state := MSHR_LIVE;
-  mshr[m].slot  := ray[r].slot;
+  mshr[m].state  := MSHR_LIVE;
+  mshr[m].missed := false;
+  mshr[m].slot   := ray[r].slot;
   fill[m].busy  := true;
   fill[m].stale := false;
   new_wait(r, m);
@@ -521,13 +542,15 @@ begin
   end;
 end;
 
--- A group releases a reservation that it carried and did not use, and the
--- holder keeps its own. The release is made at the lookup instead of the
+-- A group releases a reservation that it carried and did not use, the
+-- holder's included. The release is made at the lookup instead of the
 -- return, which only allows more orders. A ray that nothing in the cache
 -- refers to returns at once.
 procedure end_lookup(r : ray_t);
 begin
-  if ray[r].resv = RESV_GRANTED & !holder(r) then
+  if ray[r].resv = RESV_GRANTED then
+    cover "holder's reservation released by a block" !COVERS |
+          (holder(r) & ray[r].pass = PASS_WAIT & turn.held);
     release(r);
   end;
   settle();
@@ -571,6 +594,7 @@ begin
     end;
     mshr[m].reserved := false;
     undefine mshr[m].owner;
+    mshr[m].missed   := false;
     fill[m].busy  := false;
     fill[m].stale := false;
   end;
@@ -691,7 +715,7 @@ ruleset r : ray_t; s : slot_t do
     begin_lookup(r);
     starve(r);
     if holder(r) & PRIORITY_RESERVATION then
-      turn.request := true;
+      set_request();
     else
       ray[r].full := true;
     end;
@@ -768,7 +792,7 @@ end;
 -- The holder's request takes the next open MSHR ahead of the round-robin
 ruleset m : mshr_t do
   rule "reserve for the holder"
-    open_mshr(m) & turn.valid & turn.request
+    open_mshr(m) & !mshr[m].missed & turn.valid & turn.request
   ==>
   begin
     assert ray[turn.ray].resv = RESV_NONE "holder reserved twice";
@@ -951,6 +975,11 @@ invariant "reservation owner can use it"
        ray[mshr[m].owner].state != RAY_FREE)
   end;
 
+invariant "free MSHR reaches the holder's request"
+  forall m : mshr_t do
+    (open_mshr(m) & turn.valid & turn.request) -> !mshr[m].missed
+  end;
+
 invariant "holder's request only without a reservation"
   (turn.valid & turn.request) -> ray[turn.ray].resv = RESV_NONE;
 
@@ -978,9 +1007,8 @@ cover "holder parked on its request beside a full-file waiter"
   !COVERS | turn.valid & turn.request & ray[turn.ray].state = RAY_PARKED &
   exists q : ray_t do ray[q].full end;
 
-cover "holder's reservation kept across a block"
-  !COVERS | turn.valid & turn.held & ray[turn.ray].resv != RESV_NONE &
-  ray[turn.ray].state = RAY_PARKED;
+cover "holder reserved again after a block"
+  !COVERS | turn.valid & turn.held & ray[turn.ray].resv != RESV_NONE;
 
 cover "three rays starved at once"
   !COVERS | RAY_COUNT < 3 | exists a : ray_t do exists b : ray_t do exists c : ray_t do
