@@ -685,8 +685,8 @@ READY write-back always comes before the next STEP group, and a finish by a
 result, an error line or an abort is a DONE write-back. The cache takes a
 group's issue in the cycle in which its first pass reaches the line
 allocation stage (section 7.1). A FINISH group has no lane to serve, so its
-issue ends the step at once. A block in the cycle
-of a STEP issue belongs to the new step and sets the flag.
+issue ends the step at once. A block in the cycle of a STEP issue belongs
+to the new step and sets the flag.
 
 When no ray holds the turn, it goes to the first slot with its starved flag
 set after the slot that held it last, in slot order and wrapping around.
@@ -714,9 +714,10 @@ P's state is kept as follows.
 
 * Reservation. P's request is set while its served lane waits on a full
   file in either cache and P holds no reservation, and P does not join the
-  full-file mask. A ray that takes the turn while it is in the mask leaves
-  it. If it holds a reservation it keeps that one and its request stays
-  clear, and otherwise its request is set. While the request is set, an
+  full-file mask. A ray that takes the turn leaves the mask. If it holds a
+  reservation, one granted in the cycle in which the turn lands included,
+  it keeps that one and its request stays clear. Otherwise its request is
+  set if it was in the mask. While the request is set, an
   MSHR that is free and not reserved is reserved for P ahead of the
   round-robin of section 7.4, and P is woken. The request ends at that
   grant, at the issue of a FINISH group of P, when the served lane is

@@ -129,7 +129,7 @@ counterexample.
      - 2
      - 5
      - 2 x 1
-     - no hold, holder in the way mask
+     - no hold, holder in the way mask, no invalidate, no abort
    * - chf_cache_protocol, no priority
      - 2
      - 2
@@ -738,7 +738,9 @@ were added, and the model was changed as follows.
 ----------------------------------------
 
 Two-ray run with ``FLAG_KEPT_IN_FLIGHT`` false, assertion "starved ray
-passed over twice by one slot", 21 steps.
+passed over twice by one slot", 21 steps on the earlier model. The present
+model stops on the same assertion after 24 steps, on a trace that also
+passes through the abort and a finish issue.
 
 1. B misses s1 and allocates M0. s1 is invalidated, which poisons M0 with
    its read outstanding and wakes B, and B misses s1 again and allocates M1.
@@ -807,3 +809,27 @@ With the rule, B's bit in the full-file mask becomes its request when the
 turn lands, and M1 is reserved for B. The test fills every MSHR with held or
 poisoned fills, parks two rays in the full-file mask, lets one of them take
 the turn and checks that the next freed MSHR goes to the holder.
+
+6.13 Holder's request taken on its edge
+---------------------------------------
+
+Two-ray run with ``REQUEST_LEVEL`` false, invariant "free MSHR reaches the
+holder's request", 10 steps.
+
+1. B misses s1 and allocates M0. s1 is invalidated, which poisons M0 with
+   its read outstanding and wakes B.
+2. A misses s0 and allocates M1.
+3. B looks up s1 and finds the file full, joins the full-file mask and is
+   starved.
+4. M0's dropped fill returns with an error, and M0 is free and not yet
+   reserved.
+5. The turn goes to B, and its full-file bit becomes its request. A request
+   taken on its rising edge waits for an MSHR that frees later, so M0 is
+   never reserved for B, and no other ray may allocate it while the request
+   is set.
+
+With the request as a level, M0 is reserved for B in the next step. In the
+formal build, with two MSHRs, the same order hangs the unit. The turn case
+``turn_one_reservation`` frees MSHRs from 0 to 9 cycles before the
+holder's issue, which includes a free in the cycle in which the request is
+set.

@@ -60,31 +60,33 @@ $(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
 # The four-ray run is searched to a fixed depth, so it checks no cover and
 # no drain
 $(BUILD_DIR)/chf_cache_protocol.c: RUMUR_FLAGS = --bound $(FOUR_RAY_DEPTH)
-$(BUILD_DIR)/chf_cache_protocol.m: chf_cache_protocol.m
+$(BUILD_DIR)/chf_cache_protocol.m: chf_cache_protocol.m Makefile
 	$(call variant,COVERS:false DRAIN_CHECK:false)
 
 $(BUILD_DIR)/chf_cache_protocol.c: $(BUILD_DIR)/chf_cache_protocol.m
 	$(generate)
 
 # Two rays with every event, searched to the end with the drain check
-$(TWO_RAY).m: chf_cache_protocol.m
+$(TWO_RAY).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 DRAIN_CHECK:false)
 
 # The starved flag cleared at every issue, as the owner's flag once was
-$(OLD_FLAG).m: chf_cache_protocol.m
+$(OLD_FLAG).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 FLAG_KEPT_IN_FLIGHT:false COVERS:false DRAIN_CHECK:false)
 
-# No hold, with a third slot in set 0 for another ray to take its way again
-$(LOOSE).m: chf_cache_protocol.m
-	$(call variant,RAY_COUNT:2 SLOT_COUNT:5 HOLD_KEPT:false COVERS:false DRAIN_CHECK:false)
+# No hold, with a third slot in set 0 for another ray to take its way again.
+# Invalidates and the abort are left out, because with them the search
+# does not reach the counterexample inside the time limit.
+$(LOOSE).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 SLOT_COUNT:5 HOLD_KEPT:false INVALIDATES:false ABORT_ONCE:false COVERS:false DRAIN_CHECK:false)
 
 # The holder waits for an MSHR in the round-robin with the other rays
-$(NO_FIRST).m: chf_cache_protocol.m
+$(NO_FIRST).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 PRIORITY_RESERVATION:false COVERS:false DRAIN_CHECK:false)
 
 # The holder's request taken on its rising edge, so an MSHR already free
 # when it rises is missed
-$(EDGE).m: chf_cache_protocol.m
+$(EDGE).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 REQUEST_LEVEL:false COVERS:false DRAIN_CHECK:false)
 
 $(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(EDGE) $(PIPELINE): %: %.c
