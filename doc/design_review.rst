@@ -443,7 +443,8 @@ the findings.
        block is left out of that test to keep the hold off the block path.
        No other brick pass meets the hold in that cycle, and the block moves
        the hold to the owner's brick set
-     - ``dv/unit/bcache`` (case 5), ``make formal`` (waiters)
+     - ``dv/unit/bcache`` (case 5, ``holder_leaves``, the same case
+       under the priority turn), ``make formal`` (waiters)
    * - C3
      - A ray with a live brick record whose next group allocates an
        indirection MSHR is woken at once and reissues about once per step
@@ -1026,9 +1027,8 @@ The following table gives the findings.
      - The step ends at the first of the write-back, the issue of the next
        STEP or FINISH group and the slot free, and the turn, the starved
        flag and the displaced bit end with it
-     - ``make model`` (``protocol-two-ray``, the holder's finish issue
-       ends its turn). Not covered in simulation, because the turn cases
-       drive no FINISH pass
+     - ``dv/unit/bcache`` (case 5, ``holder_leaves``), ``make model``
+       (``protocol-two-ray``, the holder's finish issue ends its turn)
    * - D4
      - ``turn_slot`` shows the holder from the cycle after ``turn_start``,
        while the probe table said it was valid in the ``turn_start`` cycle
