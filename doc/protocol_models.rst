@@ -149,6 +149,22 @@ counterexample.
      - 1 x 2
      - 2 beats and rows, FIFO 2, wait 1
 
+The following table gives the result of each run of the last ``make
+model`` (two threads), with the states searched and the search time that
+the run printed. The whole target took 5 min 30 s with compilation.
+
+=========================== ======================================== ========= ========
+Run                         Result                                   States    Time (s)
+=========================== ======================================== ========= ========
+``protocol-four-ray``       pass to depth 12                         385,719   37
+``protocol-two-ray``        pass, searched to the end                608,743   46
+``protocol-old-flag``       fails as required, 24 steps              \-        8
+``protocol-loose-hold``     fails as required, 35 steps              \-        3
+``protocol-no-priority``    fails as required, 14 steps              \-        0
+``protocol-edge-request``   fails as required, 10 steps              \-        0
+``pipeline``                pass, searched to the end                130,464   77
+=========================== ======================================== ========= ========
+
 The message model leaves out the following:
 
 - Pipeline timing. Every lookup, fill and invalidate is atomic, and a step's
@@ -765,10 +781,11 @@ the first takes the next turn.
 6.11 Holder without a hold
 --------------------------
 
-Two-ray run with five slots and ``HOLD_KEPT`` false, assertion "holder
-issued more pass groups than its bound", 35 steps. Slots s0, s2 and s4 fall
-in set 0, whose only way is W0. Every fill in the trace returns with an
-error, and each ray B below is a new ray in the slot of the one before.
+Two-ray run with five slots and ``HOLD_KEPT`` false, without invalidates
+and the abort, assertion "holder issued more pass groups than its bound",
+35 steps. Slots s0, s2 and s4 fall in set 0, whose only way is W0. Every
+fill in the trace returns with an error, and each ray B below is a new ray
+in the slot of the one before.
 
 1. B misses s0 and allocates M1 on W0. A looks up s2, blocks and is starved.
 2. M1's fill returns. The turn goes to A, whose first pass finds W0 pinned by
