@@ -722,10 +722,11 @@ P's state is kept as follows.
   round-robin of section 7.4, and P is woken. The request ends at that
   grant, at the issue of a FINISH group of P, when the served lane is
   decided, when the turn ends and when P's slot is freed. P's reservation
-  is then carried and released by section 7.4. A group that releases it
-  unused has blocked or been decided, and the request is set again when the
-  served lane next meets a full file. P therefore holds at most one
-  reservation.
+  is then carried and released by section 7.4, and it is also released when
+  the served lane is decided, at the issue of a FINISH group of P and when
+  the turn ends. A group that releases it unused has blocked or merged, and
+  the request is set again when the served lane next meets a full file. P
+  therefore holds at most one reservation.
 * Hold. The set in which the served lane last blocked is held. From the
   next cycle no other ray allocates a way there, while hits and merges go
   on, and a way given back there is P's and wakes P. P does not join the
