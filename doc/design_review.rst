@@ -901,12 +901,11 @@ The following table gives the faults found.
 11 Review of the priority turn
 ==============================
 
-The priority turn of the design document (section 7.5) and its bound
-(interface specification, section 5.4) were reviewed after the first RTL of
-the rule was built. Rows F1 to F6 are the faults that the review found in
-the text. Rows D1 to D3 are the places where that RTL departed from the
-text because checks of other units forbid the text, and D4 is the probe
-timing that the cache testbench found. The bound was also recomputed from
+A review of the priority turn of the design document (section 7.5) and of
+its bound (interface specification, section 5.4) found the faults F1 to F6
+in the text. Rows D1 to D3 are the places where the first RTL of the rule
+departed from the text because checks of other units forbid the text, and
+D4 is the probe timing that the cache testbench found. The bound was also recomputed from
 the present stage tables, with ``chf_box`` at 15 cycles, ``chf_xform`` at
 11, a step loop of 107 cycles (100 stripped) and the fill head register.
 
