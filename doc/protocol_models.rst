@@ -149,22 +149,6 @@ counterexample.
      - 1 x 2
      - 2 beats and rows, FIFO 2, wait 1
 
-The following table gives the result of each run of the last ``make
-model`` (two threads), with the states searched and the search time that
-the run printed. The whole target took 5 min 30 s with compilation.
-
-=========================== ======================================== ========= ========
-Run                         Result                                   States    Time (s)
-=========================== ======================================== ========= ========
-``protocol-four-ray``       pass to depth 12                         385,719   37
-``protocol-two-ray``        pass, searched to the end                608,743   46
-``protocol-old-flag``       fails as required, 24 steps              \-        8
-``protocol-loose-hold``     fails as required, 35 steps              \-        3
-``protocol-no-priority``    fails as required, 14 steps              \-        0
-``protocol-edge-request``   fails as required, 10 steps              \-        0
-``pipeline``                pass, searched to the end                130,464   77
-=========================== ======================================== ========= ========
-
 The message model leaves out the following:
 
 - Pipeline timing. Every lookup, fill and invalidate is atomic, and a step's
@@ -269,8 +253,10 @@ at least once.
      - Both
    * - Turn
      - The holder is in use and starved, and outside the way mask. Its
-       request is set only while it holds no reservation. No MSHR is reserved
-       for another ray while the holder waits for one. A starved ray is
+       request is set only while it holds no reservation, and every MSHR
+       that is free and unreserved while the request is set can be
+       reserved for it. No MSHR is reserved for another ray while the
+       holder waits for one. A starved ray is
        passed over by at most one turn of each other ray. The holder issues
        at most five pass groups in its turn, counted from the grant or from
        the last invalidate of a line that it waits on or pins.
@@ -293,7 +279,7 @@ at least once.
 
 ``make model`` at the top level calls ``make -C model``, which generates each
 verifier with rumur into build/model/, compiles it with ``gcc -O2 -mcx16`` and
-runs it with two threads (``THREADS``). The targets ``protocol`` (the five
+runs it with two threads (``THREADS``). The targets ``protocol`` (the six
 message model runs) and ``pipeline`` run one model, and each run has a
 target of its own (for example ``protocol-two-ray``). A run fails on any
 error, deadlock, unmet liveness property or unhit cover, on a missing rumur,
@@ -303,10 +289,11 @@ section 6 entry names. The four-ray run is generated with ``--bound 12``
 (``FOUR_RAY_DEPTH``), so it checks every state within 12 steps of the start
 and no deeper.
 
-The results below were measured with ``make -C model protocol pipeline`` on
-an 8-thread host with rumur 2025.02.02, while other jobs loaded it, so the
-run times are long. Each run has one invalidate (``INVALIDATE_LIMIT``) and
-at most one abort.
+The results below were measured with ``make model`` on an 8-thread host
+with rumur 2025.02.02, while other jobs loaded it. The whole target took
+5 min 30 s with generation and compilation. Each run has one invalidate
+(``INVALIDATE_LIMIT``) and at most one abort, except the loose-hold run,
+which has neither.
 
 .. list-table::
    :header-rows: 1
@@ -318,34 +305,39 @@ at most one abort.
      - Run time
      - Result
    * - chf_cache_protocol, four rays
-     - 369,850
-     - 1,358,058
-     - 46 s
+     - 385,719
+     - 1,396,586
+     - 37 s
      - No error to depth 12
    * - chf_cache_protocol, two rays
-     - 725,159
-     - 3,022,344
-     - 71 s
+     - 608,743
+     - 2,585,648
+     - 46 s
      - No error
    * - chf_cache_protocol, old flag
-     - 108,926
-     - 395,160
-     - 11 s
+     - 158,585
+     - 614,970
+     - 8 s
      - Passed over twice (section 6.10)
    * - chf_cache_protocol, loose hold
-     - 183,829
-     - 666,725
-     - 17 s
+     - 38,155
+     - 127,471
+     - 3 s
      - Pass bound exceeded (section 6.11)
    * - chf_cache_protocol, no priority
-     - 4,908
-     - 15,049
+     - 4,603
+     - 13,737
      - 0 s
      - Reserved past the holder (section 6.12)
+   * - chf_cache_protocol, edge request
+     - 2,684
+     - 7,149
+     - 0 s
+     - Free MSHR missed by the request (section 6.13)
    * - chf_cache_pipeline
      - 130,464
      - 444,387
-     - 108 s
+     - 77 s
      - No error
 
 Each run with a part of the rule taken out stops at its counterexample, so
