@@ -1052,13 +1052,14 @@ Lookup in the cycle a fill ends                 The lookup sees the line valid (
                                                 it merged, the ray is woken in the same cycle
                                                 and can be a waiter of that fill (next rows)
 Primary miss in a set holding a line filled     The line is not evicted before every waiter
-for rays that have not looked it up             of its fill has issued its next pass group,
-                                                or been freed, or the line is invalidated. A
-                                                woken waiter's next pass finds the line. A
-                                                lane of it that replays for a bank conflict
-                                                or a fill beat looks up again and can miss.
-                                                The priority ray's lines stay until its
-                                                served lane is decided (section 5.4)
+for rays that have not looked it up             of its fill has issued a pass group in which
+                                                no lane that hit replays, or been freed, or
+                                                the line is invalidated. A woken waiter's
+                                                next pass finds the line, and a lane of it
+                                                that replays for a bank conflict or a fill
+                                                beat finds the line again. The priority
+                                                ray's lines stay until its served lane is
+                                                decided (section 5.4)
 Lanes of one pass group missing on several      The ray is a waiter of one MSHR of each cache,
 lines of one cache                              taken from the first pass of the group that
                                                 merges into or allocates one (which one of
