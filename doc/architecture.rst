@@ -600,8 +600,8 @@ Displaced        1     A lane of the current step was displaced by a fill beat
 
 A filled line is pinned while its MSHR's count is not zero. Its way is
 never chosen as a victim until every ray whose record names it has issued
-its next pass group, or its slot has been freed, or the line has been
-invalidated. An indirection record ends at the first pass of the ray's next
+a pass group in which no lane that hit replays, or its slot has been freed,
+or the line has been invalidated. An indirection record ends at the first pass of the ray's next
 pass group, and a brick record at the last pass of that group, when these
 passes reach the cache's allocation stage. Those passes come after the
 compare of every pass of the group, and the way hit keeps its data for one
