@@ -578,7 +578,8 @@ lines of that cache stay pending and look up again when the ray is woken.
 A new wait that meets a record still held is not recorded. The ray is woken
 at once when that record names a filled MSHR, and otherwise parks on it, and
 a record met in this way by the first pass of a group is kept through the
-last pass of that group.
+last pass of that group. The served lane of the priority ray always takes
+its record (section 7.5).
 
 Beside its records, each slot has a bit in the way mask (section 7.3), a bit
 in the full-file mask (section 7.4), its starved flag and its displaced bit
@@ -598,21 +599,29 @@ Displaced        1     A lane of the current step was displaced by a fill beat
 7.3 Pinned lines
 ----------------
 
-A filled line is pinned while its MSHR's count is not zero. Its way is
-never chosen as a victim until every ray whose record names it has issued
-a pass group in which no lane that hit replays, or its slot has been freed,
-or the line has been invalidated. An indirection record ends at the first pass of the ray's next
-pass group, and a brick record at the last pass of that group, when these
-passes reach the cache's allocation stage. Those passes come after the
-compare of every pass of the group, and the way hit keeps its data for one
-more cycle, because a new fill cannot write it earlier. A brick record stays
-through a group in which a lane that hit replays for a third sub-bank entry
-or a fill beat, and the ray is then woken at once, so a pinned ray is never
-parked. A pass that still misses takes a new record in the same cycle, and
-a FINISH pass ends both records. The records of the priority ray are kept
-longer (section 7.5). The indirection cache and the brick cache follow the
-same rules. A filled MSHR is not free, so each miss holds its MSHR for one
-more loop of its waiters after the fill.
+A filled line is pinned while its MSHR's count is not zero, and its way is
+never chosen as a victim. An indirection record ends at the first pass of
+the ray's next pass group, and a brick record at the last pass of that
+group, when these passes reach the cache's allocation stage. Those passes
+come after the compare of every pass of the group, and the way hit keeps
+its data for one more cycle, because a new fill cannot write it earlier.
+
+A lane that hit and replays for a third sub-bank entry or a fill beat must
+find its line again. A brick record therefore stays through a group in
+which such a lane replays, and the ray is then woken at once, so a pinned
+ray is never parked. The record stays through one such group only, and it
+ends at the last pass of the following group whatever that group's lanes
+do. Without this limit a ray whose hit lane is displaced in every group
+could pin a line for ever. A waiter therefore pins a filled line for at
+most two pass groups, except that a waiter finished by an error line
+issues no further group and pins it until its slot is freed.
+
+A pass that still misses takes a new record in the same cycle, and a FINISH
+pass ends both records. A pin also ends when the slot is freed or the line
+is invalidated. The records of the priority ray are kept longer (section
+7.5). Apart from the keep through a replay, which only the brick cache has,
+the indirection cache follows the same rules. A filled MSHR is not free, so
+each miss holds its MSHR for up to two loops of its waiters after the fill.
 
 A record names an MSHR, so a lane that finds its line resident takes no
 record and does not pin it. Such a line can be evicted before the ray's
@@ -721,7 +730,8 @@ P's state is kept as follows.
   MSHR that is free and not reserved is reserved for P ahead of the
   round-robin of section 7.4, and P is woken. The request ends at that
   grant, at the issue of a FINISH group of P, when the served lane is
-  decided, when the turn ends and when P's slot is freed. P's reservation
+  decided, in the cycle in which P leaves the masks after a lane error
+  (section 7.4), when the turn ends and when P's slot is freed. P's reservation
   is then carried and released by section 7.4, and it is also released when
   the served lane is decided, at the issue of a FINISH group of P and when
   the turn ends. A group that releases it unused has blocked or merged, and
@@ -733,32 +743,41 @@ P's state is kept as follows.
   way mask, so no other way given back wakes it. Only a block of the served
   lane moves the hold. It ends when the served lane allocates in the held
   set, when the served lane is decided, at the issue of a FINISH group of P,
-  or when the turn ends.
+  in the cycle in which P leaves the masks after a lane error, or when the
+  turn ends.
 * Kept records. The records that the served lane takes in both caches, and
   the lines that they pin, are kept across P's pass groups, so P can be
-  parked while it pins a line. A record that P held when its turn began
-  ends by section 7.3. A kept record ends when the pass that decides the
-  served lane reaches the brick allocation stage, when its MSHR is
-  poisoned or freed by an invalidate (which wakes P), at a FINISH pass of
-  P, or at the free of P's slot. After the turn ends, P's records follow
-  section 7.3 again, so those of a ray finished by an error line last until
-  its slot is freed.
+  parked while it pins a line. Every wait of the served lane takes the
+  record of its cache. A record of P there that is not kept, which is one
+  that P held when its turn began or one left by an earlier served lane, is
+  replaced, and the count of its MSHR drops in the same cycle. Otherwise
+  such a record ends by section 7.3. When the served lane is decided, its
+  kept records become ordinary records of the deciding group and end by
+  section 7.3, so a lane of P that hit the same line and replays finds it
+  again. A kept record also ends when its MSHR is poisoned or freed by an
+  invalidate (which wakes P), at a FINISH pass of P, or at the free of P's
+  slot. After the turn ends, P's records follow section 7.3 again, so those
+  of a ray finished by an error line last until its slot is freed.
 
 In each cache the served lane therefore waits for at most four events in
 series: an MSHR, a way of the held set, an MSHR again when the group that
 carried the first one blocked on the set, and its own fill. A way given
 back in the held set stays P's and a kept record keeps its line, so a miss
 or replay of another lane, or another ray's allocation, never costs P its
-place. Only two cases make the lane look up again. An invalidate of a line
+place. Every wait of the served lane takes its record, so the MSHR that it
+allocates or merges into counts P and pins its line for P from the fill.
+Every other pin in the held set ends within two pass groups of its waiter
+(section 7.3), or at the slot free of a waiter finished by an error line,
+so the way wait is bounded. Only two cases make the lane look up again. An invalidate of a line
 that P pins, which only a commit can cause, restarts that cache. An
 indirection line that the served lane found resident is not pinned
 (section 7.3), so it can be evicted while the lane waits in the brick cache.
 The lane then misses on it once more, and if it blocks there the hold moves
 to the indirection set, which can cost one more MSHR and one more way in the
 brick cache. Its new indirection record is kept, so this happens at most
-once per lane. While P waits for a brick MSHR it pins at most its
-indirection line, so the rule needs at least two MSHRs, which every build
-has. In the full build a set is exhausted only when eight of the 16 MSHRs
+once per lane. While P waits for a brick MSHR it pins its indirection line
+and, for at most two of its pass groups, the brick line of an earlier served
+lane, so the rule needs at least two MSHRs, which every build has. In the full build a set is exhausted only when eight of the 16 MSHRs
 hold ways in it, and the file is full only with 16 misses outstanding, so
 the turn is expected to be rare there. Turns are counted through the probe
 of section 5.4 of the interface specification.

@@ -683,13 +683,17 @@ own fills and merges, each of which wakes it within F of the miss.
 A turn serves the holder's pending lanes one at a time, lowest candidate
 first. In each cache a lane waits for at most four events in series. The
 first is a wait for an MSHR, which frees only after its own fill and its
-waiters' next pass. The second is a wait for a way of a set whose ways were
+waiters' next pass, or the pass after that when a lane of the next one hit
+and replays. The second is a wait for a way of a set whose ways were
 taken meanwhile by MSHRs allocated from later frees. The third is a second
 wait for an MSHR, because a reservation that the holder's group carried
 while it blocked is released at the end of that group. The fourth is the
-lane's own fill. Each event is followed by a pass of the holder, which waits
-for its group in flight to return, for its place in the ready round-robin
-and for the pipeline from the pick to the brick allocation stage. An
+lane's own fill. Every wait of the lane takes its record in that cache and
+replaces any other record of the holder there, so the lane's MSHR counts
+the holder as a waiter and its line stays until the lane is decided. Each
+event is followed by a pass of the holder, which waits for its group in
+flight to return, for its place in the ready round-robin and for the
+pipeline from the pick to the brick allocation stage. An
 indirection line that the lane found resident is not pinned and can be
 evicted while the lane waits in the brick cache, which costs one more MSHR
 wait and one more way wait once per lane. An invalidate of a line that the
@@ -729,16 +733,16 @@ Pa   Pass of a woken ray                L + R + A                       718     
 F    Fill, grant to last beat written   4 + 2 x 200 + 3 x 16 x 16       1,750      1,750      1,750
                                         + 36 x 16 + 2
 E    Error waiter to its slot free      2 L + R + (S - 1) + 202         1,251      1,237      675
-U    Fill to the free of its MSHR       max(Pa, E)                      1,251      1,237      675
-Ra   Wait for an MSHR                   F + U + 2 + Pa                  3,721      3,700      2,761
-Rb   Wait for a way of the held set     F + U + Pa                      3,719      3,698      2,759
+U    Fill to the free of its MSHR       max(2 Pa, E)                    1,436      1,422      675
+Ra   Wait for an MSHR                   F + U + 2 + Pa                  3,906      3,885      2,761
+Rb   Wait for a way of the held set     F + U + Pa                      3,904      3,883      2,759
 Rc   Own fill                           F + Pa                          2,468      2,461      2,084
-K    Round of one lane in one cache     2 Ra + Rb + Rc                  13,629     13,559     10,365
-C    Rounds of one lane                 Pa + 2 K + Ra + Rb              35,416     35,227     26,584
-T    Turn                               8 C + L                         283,436    281,917    212,780
+K    Round of one lane in one cache     2 Ra + Rb + Rc                  14,184     14,114     10,365
+C    Rounds of one lane                 Pa + 2 K + Ra + Rb              36,896     36,707     26,584
+T    Turn                               8 C + L                         295,276    293,757    212,780
 H    Hand-over                          2 + (S - 1)                     261        261        69
-W    Wait of a starved ray, no commit   S (T + H)                       73,761,220 73,366,280 14,473,732
-W1   Added by each commit               C + 16                          35,432     35,243     26,600
+W    Wait of a starved ray, no commit   S (T + H)                       76,839,620 76,444,680 14,473,732
+W1   Added by each commit               C + 16                          36,912     36,723     26,600
 ==== ================================== =============================== ========== ========== ==========
 
 The terms are made up as follows. N holds 15 other members of the ray's own
@@ -753,7 +757,9 @@ read channel carries at most 52 bursts of 16 beats: the 32 reads that can be
 outstanding at the request, 15 other fills and 4 other reads granted ahead
 of it, and its own. At most 16 of them are brick fills, whose beats take up
 to three cycles each at the banks. A beat is written two cycles after it
-arrives at the earliest. E is the time for which a waiter finished by an
+arrives at the earliest. A woken waiter pins a filled line through its next
+pass group, and through one more when a lane of that group hit and replays,
+which gives 2 Pa in U. E is the time for which a waiter finished by an
 error line pins the line. Its group in flight returns, it issues again,
 finds the error line and writes back, and its result then waits behind up
 to S - 1 others in the done queue and for a write response of 200 cycles.
@@ -1057,9 +1063,12 @@ for rays that have not looked it up             of its fill has issued a pass gr
                                                 the line is invalidated. A woken waiter's
                                                 next pass finds the line, and a lane of it
                                                 that replays for a bank conflict or a fill
-                                                beat finds the line again. The priority
-                                                ray's lines stay until its served lane is
-                                                decided (section 5.4)
+                                                beat finds the line again once. A lane that
+                                                replays in the following group too looks up
+                                                again and can miss. The priority ray's lines
+                                                stay until its served lane is decided
+                                                (section 5.4), and then as the lines of any
+                                                waiter
 Lanes of one pass group missing on several      The ray is a waiter of one MSHR of each cache,
 lines of one cache                              taken from the first pass of the group that
                                                 merges into or allocates one (which one of
@@ -1069,7 +1078,9 @@ lines of one cache                              taken from the first pass of the
                                                 still holds the wait of an earlier group
                                                 keeps that wait. The ray is made ready at
                                                 once if that wait's line has filled, and is
-                                                otherwise woken by its fill
+                                                otherwise woken by its fill. A wait of the
+                                                priority ray's served lane replaces the
+                                                earlier wait instead (section 5.4)
 Wake-up in the cycle a ray's pass group returns The ray becomes ready, never parked for ever
 Wake-up for a slot that was freed               Ignored; the next ray in the slot is unaffected
 Invalidate against a fill in flight             The fill is discarded and its waiters replay;
