@@ -170,7 +170,7 @@ The following table gives the findings.
      - The holder does not join the way mask and is woken only by a way
        given back in its held set (design document, section 7.5)
      - ``make model`` (``protocol-two-ray``, "holder outside the masks").
-       To be covered by ``turn_held_wake``
+       Not covered by a simulation
    * - T2
      - A ray that takes the turn while it waits in the full-file mask has
        no request until its next pass meets the full file again, so an
@@ -180,7 +180,7 @@ The following table gives the findings.
      - The ray's full-file bit becomes the holder's request when the turn
        lands (design document, section 7.5)
      - ``make model`` (``protocol-no-priority`` fails without the
-       request). To be covered by ``turn_full_file``
+       request), ``dv/unit/bcache_turn`` (``turn_full_file``)
 
 3 Second plan review
 ====================
@@ -905,9 +905,12 @@ A review of the priority turn of the design document (section 7.5) and of
 its bound (interface specification, section 5.4) found the faults F1 to F6
 in the text. Rows D1 to D3 are the places where the first RTL of the rule
 departed from the text because checks of other units forbid the text, and
-D4 is the probe timing that the cache testbench found. The bound was also recomputed from
-the present stage tables, with ``chf_box`` at 15 cycles, ``chf_xform`` at
-11, a step loop of 107 cycles (100 stripped) and the fill head register.
+D4 is the probe timing that the cache testbench found. The bound was also
+recomputed from the present stage tables, with ``chf_box`` at 15 cycles,
+``chf_xform`` at 11, a step loop of 107 cycles (100 stripped) and the fill
+head register. A second review of the corrected text found R1 to R4, whose
+fixes raise U to max(2 Pa, E) and T to 295,276 cycles in the full build
+(interface specification, section 5.4).
 
 The following table gives the findings.
 
@@ -1003,8 +1006,9 @@ The following table gives the findings.
        as a wait, so no beat is forced in the cycle of the served lane's
        bank read, and every beat writes within three cycles of its first
        offer (design document, section 7.6)
-     - ``dv/unit/bcache_turn`` (``turn_overfill``), ``cache_turns``. Both
-       fail until the RTL and the bank model follow the rule (known issue)
+     - ``dv/unit/bcache_turn`` (``turn_overfill``), ``cache_turns``, the
+       assertions ``a_served_beat_unforced`` and ``a_served_pinned_decided``
+       of ``chf_bcache``
    * - D2
      - The text kept the holder's reservation across its pass groups. The
        cache testbench's check that no reservation is kept unused past its
@@ -1035,3 +1039,49 @@ The following table gives the findings.
      - The probe table gives ``turn_slot`` as valid from the cycle after
        ``turn_start``
      - ``dv/unit/bcache_turn`` (every case)
+   * - R1
+     - The holder's lane 0 finds the file full in group G0 while lane 1
+       merges into live brick MSHR m0, so the ray's record names m0. The
+       turn lands on the ray, and in G1 the served lane allocates m1. The
+       record on m0 ends only at the last pass of G1, so the served lane's
+       wait meets a record still held and takes none. m1 fills and frees
+       with no waiter, another ray evicts its line, and the served lane
+       repeats a whole round once per turn, which C and T do not count
+     - Medium
+     - Every wait of the served lane takes its record. A record of the
+       holder that is not kept, from before the turn or from an earlier
+       served lane, is replaced and the old MSHR's count drops (design
+       document, section 7.5)
+     - Not covered
+   * - R2
+     - A holder finished by an error line of another lane kept its request
+       and its hold until the DONE write-back, with one MSHR idle and the
+       held set closed to other rays
+     - Low
+     - The request and the hold also end in the cycle in which the holder
+       leaves the masks after a lane error, as the design already does
+     - ``dv/unit/bcache_turn`` (``turn_error_line``)
+   * - R3
+     - The holder's lanes 0 and 2 hit one brick line. Lane 0 decides the
+       served lane in pass 1, lane 2 needs a third sub-bank entry and
+       replays, and the kept record ends at that pass's allocation stage.
+       The line can be evicted before the replay group, although a
+       replaying lane must find its line again
+     - Low
+     - At the decision the kept records become ordinary records of the
+       deciding group and end by section 7.3 of the design document
+     - Not covered
+   * - R4
+     - The holder's served lane blocks on held set X, whose way w holds
+       line L of filled MSHR m, pinned by ray Q. Q's lane hits L and is
+       displaced by a forced beat in each group, so its record is kept
+       through each group and Q is woken at once. While other fills cycle
+       this can repeat without limit, m never frees, w is never given back
+       and the turn exceeds T
+     - Medium
+     - A brick record is kept through one group with a replaying hit lane
+       only, and ends at the last pass of the following group, so a waiter
+       pins a filled line for at most two pass groups. U becomes
+       max(2 Pa, E), which gives T 295,276 and W 76,839,620 in the full
+       build (interface specification, section 5.4)
+     - Not covered
