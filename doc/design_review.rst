@@ -1052,7 +1052,8 @@ The following table gives the findings.
        holder that is not kept, from before the turn or from an earlier
        served lane, is replaced and the old MSHR's count drops (design
        document, section 7.5)
-     - Not covered
+     - ``make model`` (``protocol-old-record`` must fail,
+       ``protocol-other-lane`` passes). Not covered by a simulation
    * - R2
      - A holder finished by an error line of another lane kept its request
        and its hold until the DONE write-back, with one MSHR idle and the
@@ -1084,4 +1085,5 @@ The following table gives the findings.
        pins a filled line for at most two pass groups. U becomes
        max(2 Pa, E), which gives T 295,276 and W 76,839,620 in the full
        build (interface specification, section 5.4)
-     - Not covered
+     - ``make model`` (``protocol-replay-pin`` must fail,
+       ``protocol-other-lane`` passes). Not covered by a simulation

@@ -52,14 +52,31 @@ by the turn. The turn pick may name any starved ray that no other starved
 ray has seen take a turn since its own flag was set, which every order of
 the design's slot pointer meets.
 
-Four parts of the rule are taken out, one at a time, in runs that must
+Every wait of the holder's served lane takes its record. A record of the
+holder that is not kept, because it was taken before the turn, is replaced,
+or otherwise ends after the holder's next lookup. When the served lane is
+decided its kept record becomes an ordinary record and ends at the ray's
+next lookup.
+
+Two parts of a ray's other lanes can be added to a run. With
+``OTHER_LANE``, a second lane of a group whose lookup found the file full or
+blocked merges into a live MSHR of another slot and takes the ray's record,
+so a ray can take the turn while it holds a record that is not its served
+lane's. With ``HIT_REPLAY``, a lane of a ray other than the holder can hit
+and replay, as for a third sub-bank entry or a fill beat. Its record then
+stays through the group if it pins the line and was not kept through the
+group before, and the ray is woken at once.
+
+Six parts of the rule are taken out, one at a time, in runs that must
 fail: the flag kept through issues (``FLAG_KEPT_IN_FLIGHT``), the hold on
 the holder's set (``HOLD_KEPT``), without which the holder waits in the way
 mask like any other ray, the holder's request ahead of the round-robin
-(``PRIORITY_RESERVATION``), and the request as a level
-(``REQUEST_LEVEL``), without which an MSHR that was already free when the
-request rose is never reserved for the holder. The run without the hold has
-five slots, so that a third brick of set 0 lets another ray take the way
+(``PRIORITY_RESERVATION``), the request as a level (``REQUEST_LEVEL``),
+without which an MSHR that was already free when the request rose is never
+reserved for the holder, the replacement of the holder's record by its
+served lane's wait (``RECORD_REPLACED``), and the limit of one replay group
+on a kept pin (``REPLAY_KEEP_ONCE``). The run without the hold has five
+slots, so that a third brick of set 0 lets another ray take the way
 again.
 
 1.2 Pipeline model
@@ -142,6 +159,24 @@ counterexample.
      - 3
      - 2 x 1
      - holder's request taken on its rising edge
+   * - chf_cache_protocol, other lane
+     - 2
+     - 2
+     - 3
+     - 2 x 1
+     - error fills, one abort, second lane and hit replays, no drain check
+   * - chf_cache_protocol, old record
+     - 2
+     - 2
+     - 3
+     - 2 x 1
+     - second lane, served lane's wait not recorded beside an old record
+   * - chf_cache_protocol, replay pin
+     - 2
+     - 2
+     - 3
+     - 2 x 1
+     - hit replays, pin kept through every replay group
    * - chf_cache_pipeline
      - 2
      - 2
@@ -158,7 +193,11 @@ The message model leaves out the following:
   beat in the cycle before the served lane's bank read.
 - Lanes. A step has one candidate and a group one pass, so the holder's
   other lanes, the served lane's choice and the holder's two records in one
-  step are not checked.
+  step are not checked. The second lane and the hit replays of section 1.1
+  stand in for a ray's other lanes only in the runs that add them. A second
+  lane merges only beside a full file or a block and is never looked up
+  again, and a hit replay is never the served lane's, so the holder's lane
+  that replays after a decision (design review row R3) is not stepped.
 - The indirection cache. The records, the hold and the reservation are
   checked in one cache, so the kept indirection record of the design
   document (section 7.5) and the single allocation shared by the two
@@ -256,7 +295,10 @@ at least once.
        request is set only while it holds no reservation, and every MSHR
        that is free and unreserved while the request is set can be
        reserved for it. No MSHR is reserved for another ray while the
-       holder waits for one. A starved ray is
+       holder waits for one. A fill of an MSHR that the served lane waited
+       on in the turn counts the holder as a waiter. A ray other than the
+       holder issues at most two pass groups while its record pins a filled
+       line. A starved ray is
        passed over by at most one turn of each other ray. The holder issues
        at most five pass groups in its turn, counted from the grant or from
        the last invalidate of a line that it waits on or pins.
@@ -279,7 +321,7 @@ at least once.
 
 ``make model`` at the top level calls ``make -C model``, which generates each
 verifier with rumur into build/model/, compiles it with ``gcc -O2 -mcx16`` and
-runs it with two threads (``THREADS``). The targets ``protocol`` (the six
+runs it with two threads (``THREADS``). The targets ``protocol`` (the nine
 message model runs) and ``pipeline`` run one model, and each run has a
 target of its own (for example ``protocol-two-ray``). A run fails on any
 error, deadlock, unmet liveness property or unhit cover, on a missing rumur,
@@ -289,11 +331,11 @@ section 6 entry names. The four-ray run is generated with ``--bound 12``
 (``FOUR_RAY_DEPTH``), so it checks every state within 12 steps of the start
 and no deeper.
 
-The results below were measured with ``make model`` on an 8-thread host
-with rumur 2025.02.02, while other jobs loaded it. The whole target took
-5 min 30 s with generation and compilation. Each run has one invalidate
-(``INVALIDATE_LIMIT``) and at most one abort, except the loose-hold run,
-which has neither.
+The results below were measured with ``make -C model THREADS=1`` on an
+8-thread host with rumur 2025.02.02, while other jobs loaded it to about 11
+runnable threads. The whole target took 11 min 9 s with generation and
+compilation. Each run has one invalidate (``INVALIDATE_LIMIT``) and at most
+one abort, except the loose-hold run, which has neither.
 
 .. list-table::
    :header-rows: 1
@@ -305,49 +347,70 @@ which has neither.
      - Run time
      - Result
    * - chf_cache_protocol, four rays
-     - 385,719
-     - 1,396,586
-     - 37 s
+     - 391,637
+     - 1,484,670
+     - 57 s
      - No error to depth 12
    * - chf_cache_protocol, two rays
-     - 608,743
-     - 2,585,648
-     - 46 s
+     - 760,535
+     - 3,332,908
+     - 65 s
+     - No error
+   * - chf_cache_protocol, other lane
+     - 1,504,677
+     - 6,805,980
+     - 122 s
      - No error
    * - chf_cache_protocol, old flag
-     - 158,585
-     - 614,970
-     - 8 s
+     - 161,706
+     - 626,194
+     - 11 s
      - Passed over twice (section 6.10)
    * - chf_cache_protocol, loose hold
-     - 38,155
-     - 127,471
-     - 3 s
+     - 184,909
+     - 558,262
+     - 20 s
      - Pass bound exceeded (section 6.11)
    * - chf_cache_protocol, no priority
-     - 4,603
-     - 13,737
-     - 0 s
+     - 25,361
+     - 89,387
+     - 3 s
      - Reserved past the holder (section 6.12)
    * - chf_cache_protocol, edge request
-     - 2,684
-     - 7,149
-     - 0 s
+     - 4,193
+     - 12,714
+     - 1 s
      - Free MSHR missed by the request (section 6.13)
+   * - chf_cache_protocol, old record
+     - 50,837
+     - 176,690
+     - 6 s
+     - Served lane's fill without the holder (section 6.14)
+   * - chf_cache_protocol, replay pin
+     - 6,105
+     - 18,869
+     - 1 s
+     - Pin past two groups (section 6.15)
    * - chf_cache_pipeline
      - 130,464
      - 444,387
-     - 77 s
+     - 160 s
      - No error
 
 Each run with a part of the rule taken out stops at its counterexample, so
-its figures are those explored until then, and the two threads find it
-along different traces from run to run. The message model found no fault in
+its figures are those explored until then. With one thread the search is
+breadth first and stops on a shortest trace (19, 33, 13, 9, 14 and 9 steps
+for the runs of sections 6.10 to 6.15). With more threads the trace can
+differ from run to run, and sections 6.10 to 6.13 give traces of earlier
+two-thread runs. The message model found no fault in
 the rule as written in the design document, section 7.5. Writing it showed
 that a holder left in the way mask was woken by every way given back in
 other sets and issued passes that could not allocate, and that a ray taking
 the turn from the full-file mask could be reserved an MSHR by the
-round-robin after its turn began. Both are now rules of section 7.5. With
+round-robin after its turn began. Both are now rules of section 7.5. The
+second lane and the hit replays reproduce rows R1 and R4 of the design
+review (section 11) once their fixes are taken out (sections 6.14 and
+6.15), and the other-lane run passes with the rule as now written. With
 the invalidates unlimited and no drain check the two-ray run passed 1.6
 million states in 290 s without finishing, and with two invalidates, before
 a poisoned MSHR dropped its slot in the model, 2.0 million.
@@ -554,10 +617,18 @@ the counterexample of section 6 that forced it.
        block holds its set, where no other ray allocates, and a way
        given back there wakes only the holder. The hold ends when the
        holder allocates there, its served lane is decided or the turn
-       ends, and its end wakes the way mask. The holder's records end
-       when its served lane is decided or an invalidate poisons or frees
-       their MSHR.
-     - Architecture 7.5, sections 6.10 to 6.13
+       ends, and its end wakes the way mask. Every wait of the served
+       lane takes its record and replaces a record of the holder that
+       is not kept. A kept record becomes an ordinary record when the
+       served lane is decided, and ends earlier only when an invalidate
+       poisons or frees its MSHR.
+     - Architecture 7.5, sections 6.10 to 6.14
+   * - 28
+     - A record that pins a line whose lane hit and replays stays through
+       that group once, and the ray is woken at once. The record ends at
+       the ray's next group whatever its lanes do, so a waiter pins a
+       filled line for at most two groups.
+     - Architecture 7.3, section 6.15
 
 6 Counterexamples
 =================
@@ -568,7 +639,7 @@ to be driven by a directed top-level test that reproduces the trace and
 checks the rule that fixed it. Rays are A, B, C and D, slots s0 to s2, MSHRs
 M0 and M1. Sections 6.1 to 6.9 were found by earlier versions of the models
 (one set, two ray slots and, for section 6.8, groups of two passes) and
-still hold for the present rule. Sections 6.10 to 6.13 are the runs of
+still hold for the present rule. Sections 6.10 to 6.15 are the runs of
 section 2 with a part of the priority turn taken out.
 
 6.1 C1, reservation kept by a freed ray slot
@@ -842,3 +913,44 @@ formal build, with two MSHRs, the same order hangs the unit. The turn case
 ``turn_one_reservation`` frees MSHRs from 0 to 9 cycles before the
 holder's issue, which includes a free in the cycle in which the request is
 set.
+
+6.14 Served lane's wait beside an old record
+--------------------------------------------
+
+Two-ray run with ``OTHER_LANE`` true and ``RECORD_REPLACED`` false,
+assertion "served lane's fill without the holder as a waiter", 14 steps.
+
+1. B misses s0 and allocates M1. A misses s1 and allocates M0. s0 is
+   invalidated, which poisons M1 with its read outstanding and wakes B.
+2. B looks up s0 and finds the file full. It joins the full-file mask and
+   is starved, and its second lane merges into M0, so B's record names M0.
+3. M1's dropped fill returns and M1 is reserved for B. The turn lands on B,
+   which keeps that reservation.
+4. B's served lane allocates M1 for s0. The wait meets the record on M0,
+   which is still held, so it takes none, and B parks on M0.
+5. M1's fill returns with no waiter, so M1 frees at once and its line can
+   be evicted before B looks up s0 again.
+
+With the rule, the served lane's wait in step 4 replaces the record on M0,
+and M1's fill wakes B with its line pinned. The test parks a starved ray on
+a full file with a second lane merged into another ray's live MSHR, gives
+it the turn and a reservation, and checks that its served lane's fill is
+counted for it and that no other ray evicts the line before its next pass.
+
+6.15 Pin kept through every replay group
+----------------------------------------
+
+Two-ray run with ``HIT_REPLAY`` true and ``REPLAY_KEEP_ONCE`` false,
+assertion "filled line pinned past two groups of its waiter", 9 steps.
+
+1. B misses s0 and allocates M0, and M0's fill returns and wakes B.
+2. B's lane hits s0 and replays, so its record stays and B is woken at
+   once. This repeats in B's second group.
+3. B's third group issues while its record still pins the line.
+
+Each repetition keeps the way of set 0 from being given back, so a holder
+blocked on that set would wait without a bound. With the rule the record
+ends at B's second group. The test holds a line for the holder's held set
+through a ray whose hit lane is displaced by a forced fill beat in every
+group, and checks that the way is given back to the holder within two
+groups of that ray.

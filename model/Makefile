@@ -16,13 +16,17 @@ OLD_FLAG  := $(BUILD_DIR)/chf_cache_protocol_old_flag
 LOOSE     := $(BUILD_DIR)/chf_cache_protocol_loose_hold
 NO_FIRST  := $(BUILD_DIR)/chf_cache_protocol_no_priority
 EDGE      := $(BUILD_DIR)/chf_cache_protocol_edge_request
+LANES     := $(BUILD_DIR)/chf_cache_protocol_other_lane
+OLD_REC   := $(BUILD_DIR)/chf_cache_protocol_old_record
+REPLAY    := $(BUILD_DIR)/chf_cache_protocol_replay_pin
 PIPELINE  := $(BUILD_DIR)/chf_cache_pipeline
 
 # Search depth of the four-ray run, which does not finish inside the limit
 FOUR_RAY_DEPTH ?= 12
 
 PROTOCOL_RUNS := protocol-four-ray protocol-two-ray protocol-old-flag \
-                 protocol-loose-hold protocol-no-priority protocol-edge-request
+                 protocol-loose-hold protocol-no-priority protocol-edge-request \
+                 protocol-other-lane protocol-old-record protocol-replay-pin
 
 .PHONY: all protocol $(PROTOCOL_RUNS) pipeline clean
 
@@ -89,7 +93,21 @@ $(NO_FIRST).m: chf_cache_protocol.m Makefile
 $(EDGE).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 REQUEST_LEVEL:false COVERS:false DRAIN_CHECK:false)
 
-$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(EDGE) $(PIPELINE): %: %.c
+# A second lane that merges while the first waits, and hit lanes that
+# replay, with the rule as written
+$(LANES).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 OTHER_LANE:true HIT_REPLAY:true DRAIN_CHECK:false)
+
+# A wait of the served lane that meets the holder's record from before its
+# turn is not recorded
+$(OLD_REC).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 OTHER_LANE:true RECORD_REPLACED:false COVERS:false DRAIN_CHECK:false)
+
+# A pin kept through every group in which a hit lane replays
+$(REPLAY).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 HIT_REPLAY:true REPLAY_KEEP_ONCE:false COVERS:false DRAIN_CHECK:false)
+
+$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(EDGE) $(LANES) $(OLD_REC) $(REPLAY) $(PIPELINE): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # ----------------------------------------------------------------------------
@@ -145,6 +163,15 @@ protocol-no-priority: $(NO_FIRST)
 
 protocol-edge-request: $(EDGE)
 	$(call run_failing_model,free MSHR reaches the holder's request)
+
+protocol-other-lane: $(LANES)
+	$(run_model)
+
+protocol-old-record: $(OLD_REC)
+	$(call run_failing_model,served lane's fill without the holder as a waiter)
+
+protocol-replay-pin: $(REPLAY)
+	$(call run_failing_model,filled line pinned past two groups of its waiter)
 
 pipeline: $(PIPELINE)
 	$(run_model)

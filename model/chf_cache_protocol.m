@@ -18,6 +18,15 @@ const
   HOLD_KEPT            : true;
   PRIORITY_RESERVATION : true;
   REQUEST_LEVEL        : true;
+  RECORD_REPLACED      : true;
+  REPLAY_KEEP_ONCE     : true;
+
+  -- A second lane of a group that merges into another slot's live MSHR
+  -- while the first lane finds the file full or blocks, and a lane that
+  -- hits and replays for a sub-bank entry or a fill beat. Both are left out
+  -- of the runs that do not need them to save states.
+  OTHER_LANE : false;
+  HIT_REPLAY : false;
 
   -- Error fills, the abort and the drain check can be left out of a run to
   -- save states. Without the drain check traffic never stops, and only the
@@ -40,6 +49,7 @@ type
   slot_t : 0 .. SLOT_COUNT - 1;
   set_t  : 0 .. SET_COUNT - 1;
   pass_count_t : 0 .. TURN_PASS_LIMIT + 1;
+  pin_count_t  : 0 .. 3;
 
   ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED };
   pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_WAIT, PASS_ERROR, PASS_FINISH };
@@ -61,6 +71,8 @@ type
     resv    : resv_t;
     starved : boolean;
     waiting : boolean;
+    replay  : boolean;
+    pins    : pin_count_t;
     seen    : array [ray_t] of boolean;
     took    : array [ray_t] of boolean;
   end;
@@ -73,6 +85,7 @@ type
     reserved : boolean;
     owner    : ray_t;
     missed   : boolean;
+    served   : boolean;
   end;
 
   -- Read tracker entry of an MSHR's fill, with a ghost bit marking data read
@@ -96,6 +109,7 @@ type
     held    : boolean;
     set     : set_t;
     passes  : pass_count_t;
+    kept    : boolean;
   end;
 
 var
@@ -107,6 +121,10 @@ var
   turn        : turn_r;
   abort_armed : boolean;
   drain       : boolean;
+
+  -- Scratch of one lookup, false between steps
+  met         : boolean;
+  stale       : boolean;
 
 -- ============================================================================
 -- Queries
@@ -152,6 +170,11 @@ end;
 function has_record(r : ray_t) : boolean;
 begin
   return exists m : mshr_t do mshr[m].waiters[r] end;
+end;
+
+function pins_filled(r : ray_t) : boolean;
+begin
+  return exists m : mshr_t do mshr[m].waiters[r] & mshr[m].state = MSHR_FILLED end;
 end;
 
 function any_full_waiter() : boolean;
@@ -251,8 +274,11 @@ end;
 procedure drop_record(r : ray_t; m : mshr_t);
 begin
   mshr[m].waiters[r] := false;
+  ray[r].replay := false;
+  ray[r].pins   := 0;
   if holder(r) then
     turn.passes := 0;
+    turn.kept   := false;
   end;
 end;
 
@@ -261,13 +287,26 @@ begin
   for m : mshr_t do
     mshr[m].waiters[r] := false;
   end;
+  ray[r].replay := false;
+  ray[r].pins   := 0;
+  if holder(r) then
+    turn.kept := false;
+  end;
 end;
 
 procedure free_mshr(m : mshr_t);
 begin
   mshr[m].state  := MSHR_FREE;
   mshr[m].missed := false;
+  mshr[m].served := false;
   undefine mshr[m].slot;
+end;
+
+procedure clear_served();
+begin
+  for m : mshr_t do
+    mshr[m].served := false;
+  end;
 end;
 
 -- A request taken on its rising edge only sees MSHRs that free later, so
@@ -346,6 +385,8 @@ begin
   undefine turn.ray;
   turn.request := false;
   turn.passes  := 0;
+  turn.kept    := false;
+  clear_served();
 end;
 
 -- The step completes at a READY or DONE write-back, which clears the flag
@@ -382,7 +423,9 @@ begin
   turn.held    := false;
   undefine turn.set;
   turn.passes  := 0;
+  turn.kept    := false;
   ray[q].way   := false;
+  ray[q].pins  := 0;
   if ray[q].full & PRIORITY_RESERVATION then
     ray[q].full := false;
     set_request();
@@ -390,12 +433,14 @@ begin
   wake(q);
 end;
 
--- The served lane is decided, so the holder's records, hold and reservation
--- are let go
+-- The served lane is decided, so the hold and the reservation are let go.
+-- Its kept record becomes an ordinary record of this group and ends at the
+-- ray's next lookup.
 procedure served_lane_decided(r : ray_t);
 begin
   if holder(r) then
-    end_records(r);
+    turn.kept := false;
+    clear_served();
     end_hold();
     turn.request := false;
     if ray[r].resv != RESV_NONE then
@@ -425,6 +470,9 @@ begin
   if holder(r) then
     turn.passes := turn.passes + 1;
     assert turn.passes <= TURN_PASS_LIMIT "holder issued more pass groups than its bound";
+  elsif pins_filled(r) then
+    ray[r].pins := ray[r].pins + 1;
+    assert ray[r].pins <= 2 "filled line pinned past two groups of its waiter";
   end;
 end;
 
@@ -440,20 +488,48 @@ begin
   step_done(r);
 end;
 
--- The record of an earlier group ends at the next pass, except the
--- holder's, which is kept until its served lane is decided
+-- The record of an earlier group ends at the next pass. The holder's kept
+-- record stays until its served lane is decided, and a record that the
+-- holder did not take for its served lane ends after the lookup, unless the
+-- lookup met it (the stale flag).
 procedure begin_lookup(r : ray_t);
 begin
   if !holder(r) then
     end_records(r);
+  elsif !turn.kept & has_record(r) then
+    stale := true;
   end;
 end;
 
--- A new wait that meets a record still held is not recorded
+-- A new wait that meets a record still held is not recorded, except that
+-- every wait of the holder's served lane takes its record and replaces one
+-- that is not kept
 procedure new_wait(r : ray_t; m : mshr_t);
 begin
-  if !has_record(r) then
-    mshr[m].waiters[r] := true;
+  if !holder(r) then
+    if !has_record(r) then
+      mshr[m].waiters[r] := true;
+    end;
+  else
+    mshr[m].served := true;
+    if has_record(r) & !mshr[m].waiters[r] then
+      assert !turn.kept "served lane waits on a second MSHR";
+      if RECORD_REPLACED then
+        end_records(r);
+        mshr[m].waiters[r] := true;
+        turn.kept := true;
+        stale := false;
+      else
+        met := true;
+        if pins_filled(r) then
+          ray[r].flag := true;
+        end;
+      end;
+    else
+      mshr[m].waiters[r] := true;
+      turn.kept := true;
+      stale := false;
+    end;
   end;
   ray[r].pass := PASS_WAIT;
 end;
@@ -507,6 +583,8 @@ begin
   for m : mshr_t do
     mshr[m].waiters[r] := false;
   end;
+  ray[r].replay := false;
+  ray[r].pins   := 0;
   if holder(r) then
     end_turn();
   end;
@@ -548,6 +626,11 @@ end;
 -- refers to returns at once.
 procedure end_lookup(r : ray_t);
 begin
+  if stale & !met then
+    end_records(r);
+  end;
+  stale := false;
+  met   := false;
   if ray[r].resv = RESV_GRANTED then
     cover "holder's reservation released by a block" !COVERS |
           (holder(r) & ray[r].pass = PASS_WAIT & turn.held);
@@ -581,6 +664,8 @@ begin
     ray[r].resv    := RESV_NONE;
     ray[r].starved := false;
     ray[r].waiting := false;
+    ray[r].replay  := false;
+    ray[r].pins    := 0;
     for q : ray_t do
       ray[r].seen[q] := false;
       ray[r].took[q] := false;
@@ -595,6 +680,7 @@ begin
     mshr[m].reserved := false;
     undefine mshr[m].owner;
     mshr[m].missed   := false;
+    mshr[m].served   := false;
     fill[m].busy  := false;
     fill[m].stale := false;
   end;
@@ -607,9 +693,12 @@ begin
   turn.held    := false;
   undefine turn.set;
   turn.passes  := 0;
+  turn.kept    := false;
   abort_armed  := ABORT_ONCE;
   drain        := false;
   invalidates  := 0;
+  met          := false;
+  stale        := false;
 end;
 
 -- ============================================================================
@@ -675,6 +764,24 @@ ruleset r : ray_t; s : slot_t do
       ray[r].pass := PASS_HIT;
     end;
     served_lane_decided(r);
+    end_lookup(r);
+  end;
+
+  -- A lane of another ray that hits and replays keeps a record that pins
+  -- the line through one group, and the ray is woken at once. The served
+  -- lane never replays on a hit.
+  rule "lookup hit replays"
+    HIT_REPLAY & issuable(r, s) & line_hit(s) & !holder(r) & !line[set_of(s)].failed
+  ==>
+  begin
+    issue(r, s);
+    if pins_filled(r) & (!REPLAY_KEEP_ONCE | !ray[r].replay) then
+      ray[r].replay := true;
+    else
+      end_records(r);
+    end;
+    ray[r].pass := PASS_WAIT;
+    ray[r].flag := true;
     end_lookup(r);
   end;
 
@@ -751,6 +858,20 @@ ruleset r : ray_t; s : slot_t do
 
 end;
 
+-- A second lane of the group that found the file full or blocked merges
+-- into another slot's live MSHR and takes the record. The merge is allowed
+-- at any time in flight, which only adds orders.
+ruleset r : ray_t; m : mshr_t do
+  rule "other lane merges"
+    OTHER_LANE & ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_WAIT &
+    !holder(r) & !has_record(r) & (ray[r].full | ray[r].way) &
+    mshr[m].state = MSHR_LIVE & mshr[m].slot != ray[r].slot
+  ==>
+  begin
+    mshr[m].waiters[r] := true;
+  end;
+end;
+
 -- ============================================================================
 -- Fills
 -- ============================================================================
@@ -763,6 +884,8 @@ ruleset m : mshr_t; ok : boolean do
   begin
     switch mshr[m].state
     case MSHR_LIVE:
+      assert !mshr[m].served | (turn.valid & mshr[m].waiters[turn.ray])
+             "served lane's fill without the holder as a waiter";
       e := set_of(mshr[m].slot);
       line[e].valid  := true;
       line[e].slot   := mshr[m].slot;
@@ -1020,5 +1143,11 @@ cover "holder finished by an error line"
 
 cover "holder aborted with a reservation"
   !COVERS | !ABORT_ONCE | (turn.valid & ray[turn.ray].aborted & ray[turn.ray].resv != RESV_NONE);
+
+cover "pin kept through a replay"
+  !COVERS | !HIT_REPLAY | exists r : ray_t do ray[r].replay & pins_filled(r) end;
+
+cover "holder with a record of another lane"
+  !COVERS | !OTHER_LANE | (turn.valid & !turn.kept & has_record(turn.ray));
 
 liveness "unit drains" !DRAIN_CHECK | quiescent();
