@@ -1058,12 +1058,13 @@ Lookup in the cycle a fill ends                 The lookup sees the line valid (
                                                 it merged, the ray is woken in the same cycle
                                                 and can be a waiter of that fill (next rows)
 Primary miss in a set holding a line filled     The line is not evicted before every waiter
-for rays that have not looked it up             of its fill has issued a pass group in which
-                                                no lane that hit replays, or been freed, or
-                                                the line is invalidated. A woken waiter's
-                                                next pass finds the line, and a lane of it
-                                                that replays for a bank conflict or a fill
-                                                beat finds the line again once. A lane that
+for rays that have not looked it up             of its fill has issued its next pass group,
+                                                and the group after it when a lane of that
+                                                group hit and replays, or been freed, or the
+                                                line is invalidated. A woken waiter's next
+                                                pass finds the line, and a lane of it that
+                                                replays for a bank conflict or a fill beat
+                                                finds the line again once. A lane that
                                                 replays in the following group too looks up
                                                 again and can miss. The priority ray's lines
                                                 stay until its served lane is decided
