@@ -721,22 +721,22 @@ served lane is decided when its outcome is SAMPLE, VALUE or ERROR.
 
 P's state is kept as follows.
 
-* Reservation. P's request is set while its served lane waits on a full
-  file in either cache and P holds no reservation, and P does not join the
+* Reservation. P's request is set while its served lane waits on a full file
+  in either cache and P holds no reservation, and P does not join the
   full-file mask. A ray that takes the turn leaves the mask. If it holds a
-  reservation, one granted in the cycle in which the turn lands included,
-  it keeps that one and its request stays clear. Otherwise its request is
-  set if it was in the mask. While the request is set, an
-  MSHR that is free and not reserved is reserved for P ahead of the
-  round-robin of section 7.4, and P is woken. The request ends at that
-  grant, at the issue of a FINISH group of P, when the served lane is
-  decided, in the cycle in which P leaves the masks after a lane error
-  (section 7.4), when the turn ends and when P's slot is freed. P's reservation
-  is then carried and released by section 7.4, and it is also released when
-  the served lane is decided, at the issue of a FINISH group of P and when
-  the turn ends. A group that releases it unused has blocked or merged, and
-  the request is set again when the served lane next meets a full file. P
-  therefore holds at most one reservation.
+  reservation, one granted in the cycle in which the turn lands included, it
+  keeps that one and its request stays clear. Otherwise its request is set
+  if it was in the mask. While the request is set, an MSHR that is free and
+  not reserved is reserved for P ahead of the round-robin of section 7.4,
+  and P is woken. The request ends at that grant, at the issue of a FINISH
+  group of P, when the served lane is decided, in the cycle in which P
+  leaves the masks after a lane error (section 7.4), when the turn ends and
+  when P's slot is freed. P's reservation is then carried and released by
+  section 7.4, and it is also released when the served lane is decided, at
+  the issue of a FINISH group of P and when the turn ends. A group that
+  releases it unused has blocked or merged, and the request is set again
+  when the served lane next meets a full file. P therefore holds at most one
+  reservation.
 * Hold. The set in which the served lane last blocked is held. From the
   next cycle no other ray allocates a way there, while hits and merges go
   on, and a way given back there is P's and wakes P. P does not join the
@@ -754,33 +754,37 @@ P's state is kept as follows.
   such a record ends by section 7.3. When the served lane is decided, its
   kept records become ordinary records of the deciding group and end by
   section 7.3, so a lane of P that hit the same line and replays finds it
-  again. A kept record also ends when its MSHR is poisoned or freed by an
-  invalidate (which wakes P), at a FINISH pass of P, or at the free of P's
-  slot. After the turn ends, P's records follow section 7.3 again, so those
-  of a ray finished by an error line last until its slot is freed.
+  again. A replacement is made at the allocation stage of the group's first
+  pass, which is no earlier than the compare of its last pass, so a lane of
+  P that hit the old line in that group still reads it. A kept record also
+  ends when its MSHR is poisoned or freed by an invalidate (which wakes P),
+  at a FINISH pass of P, or at the free of P's slot. After the turn ends,
+  P's records follow section 7.3 again, so those of a ray finished by an
+  error line last until its slot is freed.
 
 In each cache the served lane therefore waits for at most four events in
 series: an MSHR, a way of the held set, an MSHR again when the group that
-carried the first one blocked on the set, and its own fill. A way given
-back in the held set stays P's and a kept record keeps its line, so a miss
-or replay of another lane, or another ray's allocation, never costs P its
+carried the first one blocked on the set, and its own fill. A way given back
+in the held set stays P's and a kept record keeps its line, so a miss or
+replay of another lane, or another ray's allocation, never costs P its
 place. Every wait of the served lane takes its record, so the MSHR that it
 allocates or merges into counts P and pins its line for P from the fill.
 Every other pin in the held set ends within two pass groups of its waiter
-(section 7.3), or at the slot free of a waiter finished by an error line,
-so the way wait is bounded. Only two cases make the lane look up again. An invalidate of a line
-that P pins, which only a commit can cause, restarts that cache. An
-indirection line that the served lane found resident is not pinned
-(section 7.3), so it can be evicted while the lane waits in the brick cache.
-The lane then misses on it once more, and if it blocks there the hold moves
-to the indirection set, which can cost one more MSHR and one more way in the
-brick cache. Its new indirection record is kept, so this happens at most
-once per lane. While P waits for a brick MSHR it pins its indirection line
-and, for at most two of its pass groups, the brick line of an earlier served
-lane, so the rule needs at least two MSHRs, which every build has. In the full build a set is exhausted only when eight of the 16 MSHRs
-hold ways in it, and the file is full only with 16 misses outstanding, so
-the turn is expected to be rare there. Turns are counted through the probe
-of section 5.4 of the interface specification.
+(section 7.3), or at the slot free of a waiter finished by an error line, so
+the way wait is bounded. Only two cases make the lane look up again. An
+invalidate of a line that P pins, which only a commit can cause, restarts
+that cache. An indirection line that the served lane found resident is not
+pinned (section 7.3), so it can be evicted while the lane waits in the brick
+cache. The lane then misses on it once more, and if it blocks there the hold
+moves to the indirection set, which can cost one more MSHR and one more way
+in the brick cache. Its new indirection record is kept, so this happens at
+most once per lane. While P waits for a brick MSHR it pins its indirection
+line and, for at most two of its pass groups, the brick line of an earlier
+served lane, so the rule needs at least two MSHRs, which every build has. In
+the full build a set is exhausted only when eight of the 16 MSHRs hold ways
+in it, and the file is full only with 16 misses outstanding, so the turn is
+expected to be rare there. Turns are counted through the probe of section
+5.4 of the interface specification.
 
 7.6 Banks
 ---------
