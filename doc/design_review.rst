@@ -1061,7 +1061,8 @@ The following table gives the findings.
      - Low
      - The request and the hold also end in the cycle in which the holder
        leaves the masks after a lane error, as the design already does
-     - ``dv/unit/bcache_turn`` (``turn_error_line``)
+     - Not covered. ``turn_error_line`` drives the case but checks only the
+       turn end at the DONE write-back
    * - R3
      - The holder's lanes 0 and 2 hit one brick line. Lane 0 decides the
        served lane in pass 1, lane 2 needs a third sub-bank entry and
