@@ -682,9 +682,9 @@ own fills and merges, each of which wakes it within F of the miss.
 
 A turn serves the holder's pending lanes one at a time, lowest candidate
 first. In each cache a lane waits for at most four events in series. The
-first is a wait for an MSHR, which frees only after its own fill and its
-waiters' next pass, or the pass after that when a lane of the next one hit
-and replays. The second is a wait for a way of a set whose ways were
+first is a wait for an MSHR, which frees only after its own fill and the
+next pass group of each waiter, or the group after it when a lane of that
+group hit and replays. The second is a wait for a way of a set whose ways were
 taken meanwhile by MSHRs allocated from later frees. The third is a second
 wait for an MSHR, because a reservation that the holder's group carried
 while it blocked is released at the end of that group. The fourth is the
