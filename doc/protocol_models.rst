@@ -197,7 +197,9 @@ The message model leaves out the following:
   stand in for a ray's other lanes only in the runs that add them. A second
   lane merges only beside a full file or a block and is never looked up
   again, and a hit replay is never the served lane's, so the holder's lane
-  that replays after a decision (design review row R3) is not stepped.
+  that replays after a decision (design review row R3) is not stepped. No
+  other lane of the holder meets an error line, so the end of its request
+  and hold at the error exit (row R2) is not stepped either.
 - The indirection cache. The records, the hold and the reservation are
   checked in one cache, so the kept indirection record of the design
   document (section 7.5) and the single allocation shared by the two
