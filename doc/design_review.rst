@@ -1052,8 +1052,9 @@ The following table gives the findings.
        holder that is not kept, from before the turn or from an earlier
        served lane, is replaced and the old MSHR's count drops (design
        document, section 7.5)
-     - ``make model`` (``protocol-old-record`` must fail,
-       ``protocol-other-lane`` passes). Not covered by a simulation
+     - ``dv/unit/bcache_turn`` (``turn_prior_record``), ``make model``
+       (``protocol-old-record`` must fail, ``protocol-other-lane``
+       passes)
    * - R2
      - A holder finished by an error line of another lane kept its request
        and its hold until the DONE write-back, with one MSHR idle and the
