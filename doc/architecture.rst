@@ -738,14 +738,15 @@ P's state is kept as follows.
   when the served lane next meets a full file. P therefore holds at most one
   reservation.
 * Hold. The set in which the served lane last blocked in a pass group of the
-  turn is held. A block before the turn lands sets no hold, and P's first
-  pass group blocks again and sets it. From the next cycle no other ray
-  allocates a way there, while hits and merges go on, and a way given back
-  there is P's and wakes P. P does not join the way mask, so no other way
-  given back wakes it. Only a block of the served lane moves the hold. It
-  ends when the served lane allocates in the held set, when the served lane
-  is decided, at the issue of a FINISH group of P, in the cycle in which P
-  leaves the masks after a lane error, or when the turn ends.
+  turn is held. A block before the turn lands sets no hold. P is woken from
+  the way mask when the turn lands, and its first pass group sets the hold
+  if it blocks again. From the next cycle no other ray allocates a way
+  there, while hits and merges go on, and a way given back there is P's and
+  wakes P. P does not join the way mask, so no other way given back wakes
+  it. Only a block of the served lane moves the hold. It ends when the
+  served lane allocates in the held set, when the served lane is decided, at
+  the issue of a FINISH group of P, in the cycle in which P leaves the masks
+  after a lane error, or when the turn ends.
 * Kept records. The records that the served lane takes in both caches, and
   the lines that they pin, are kept across P's pass groups, so P can be
   parked while it pins a line. Every wait of the served lane takes the
