@@ -905,7 +905,8 @@ A review of the priority turn of the design document (section 7.5) and of
 its bound (interface specification, section 5.4) found the faults F1 to F6
 in the text. Rows D1 to D3 are the places where the first RTL of the rule
 departed from the text because checks of other units forbid the text, and
-D4 is the probe timing that the cache testbench found. The bound was also
+D4 is the probe timing that the cache testbench found, and D5 the start of
+the hold as the RTL sets it. The bound was also
 recomputed from the present stage tables, with ``chf_box`` at 15 cycles,
 ``chf_xform`` at 11, a step loop of 107 cycles (100 stripped) and the fill
 head register. A second review of the corrected text found R1 to R4, whose
@@ -1039,6 +1040,18 @@ The following table gives the findings.
      - The probe table gives ``turn_slot`` as valid from the cycle after
        ``turn_start``
      - ``dv/unit/bcache_turn`` (every case)
+   * - D5
+     - The text held the set in which the served lane last blocked, a block
+       before the turn included, while the RTL sets the hold only at a block
+       in a pass group of the turn. A holder that takes the turn from the
+       way mask and is then aborted holds no set, and other rays allocate
+       there before its turn ends
+     - Low
+     - Only a block in a pass group of the turn sets the hold. The new
+       holder is woken from the way mask, and its first group sets the hold
+       if it blocks again, which term C already counts
+     - Not covered. ``holder_leaves`` drives the case and still expects the
+       hold from the block before the turn
    * - R1
      - The holder's lane 0 finds the file full in group G0 while lane 1
        merges into live brick MSHR m0, so the ray's record names m0. The
