@@ -904,14 +904,14 @@ The following table gives the faults found.
 A review of the priority turn of the design document (section 7.5) and of
 its bound (interface specification, section 5.4) found the faults F1 to F6
 in the text. Rows D1 to D3 are the places where the first RTL of the rule
-departed from the text because checks of other units forbid the text, and
-D4 is the probe timing that the cache testbench found, and D5 the start of
-the hold as the RTL sets it. The bound was also
-recomputed from the present stage tables, with ``chf_box`` at 15 cycles,
-``chf_xform`` at 11, a step loop of 107 cycles (100 stripped) and the fill
-head register. A second review of the corrected text found R1 to R4, whose
-fixes raise U to max(2 Pa, E) and T to 295,276 cycles in the full build
-(interface specification, section 5.4).
+departed from the text because checks of other units forbid the text. D4 is
+the probe timing that the cache testbench found, and D5 is the start of the
+hold as the RTL sets it. The bound was also recomputed from the present
+stage tables, with ``chf_box`` at 15 cycles, ``chf_xform`` at 11, a step
+loop of 107 cycles (100 stripped) and the fill head register. A second
+review of the corrected text found R1 to R4, whose fixes raise U to max(2
+Pa, E) and T to 295,276 cycles in the full build (interface specification,
+section 5.4).
 
 The following table gives the findings.
 
