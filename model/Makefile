@@ -15,13 +15,18 @@ TWO_RAY   := $(BUILD_DIR)/chf_cache_protocol_two_ray
 OLD_FLAG  := $(BUILD_DIR)/chf_cache_protocol_old_flag
 LOOSE     := $(BUILD_DIR)/chf_cache_protocol_loose_hold
 NO_FIRST  := $(BUILD_DIR)/chf_cache_protocol_no_priority
+EDGE      := $(BUILD_DIR)/chf_cache_protocol_edge_request
+LANES     := $(BUILD_DIR)/chf_cache_protocol_other_lane
+OLD_REC   := $(BUILD_DIR)/chf_cache_protocol_old_record
+REPLAY    := $(BUILD_DIR)/chf_cache_protocol_replay_pin
 PIPELINE  := $(BUILD_DIR)/chf_cache_pipeline
 
 # Search depth of the four-ray run, which does not finish inside the limit
 FOUR_RAY_DEPTH ?= 12
 
 PROTOCOL_RUNS := protocol-four-ray protocol-two-ray protocol-old-flag \
-                 protocol-loose-hold protocol-no-priority
+                 protocol-loose-hold protocol-no-priority protocol-edge-request \
+                 protocol-other-lane protocol-old-record protocol-replay-pin
 
 .PHONY: all protocol $(PROTOCOL_RUNS) pipeline clean
 
@@ -59,29 +64,50 @@ $(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
 # The four-ray run is searched to a fixed depth, so it checks no cover and
 # no drain
 $(BUILD_DIR)/chf_cache_protocol.c: RUMUR_FLAGS = --bound $(FOUR_RAY_DEPTH)
-$(BUILD_DIR)/chf_cache_protocol.m: chf_cache_protocol.m
+$(BUILD_DIR)/chf_cache_protocol.m: chf_cache_protocol.m Makefile
 	$(call variant,COVERS:false DRAIN_CHECK:false)
 
 $(BUILD_DIR)/chf_cache_protocol.c: $(BUILD_DIR)/chf_cache_protocol.m
 	$(generate)
 
 # Two rays with every event, searched to the end with the drain check
-$(TWO_RAY).m: chf_cache_protocol.m
+$(TWO_RAY).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 DRAIN_CHECK:false)
 
 # The starved flag cleared at every issue, as the owner's flag once was
-$(OLD_FLAG).m: chf_cache_protocol.m
+$(OLD_FLAG).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 FLAG_KEPT_IN_FLIGHT:false COVERS:false DRAIN_CHECK:false)
 
-# No hold, with a third slot in set 0 for another ray to take its way again
-$(LOOSE).m: chf_cache_protocol.m
-	$(call variant,RAY_COUNT:2 SLOT_COUNT:5 HOLD_KEPT:false COVERS:false DRAIN_CHECK:false)
+# No hold, with a third slot in set 0 for another ray to take its way again.
+# Invalidates and the abort are left out, because with them the search
+# does not reach the counterexample inside the time limit.
+$(LOOSE).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 SLOT_COUNT:5 HOLD_KEPT:false INVALIDATES:false ABORT_ONCE:false COVERS:false DRAIN_CHECK:false)
 
 # The holder waits for an MSHR in the round-robin with the other rays
-$(NO_FIRST).m: chf_cache_protocol.m
+$(NO_FIRST).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 PRIORITY_RESERVATION:false COVERS:false DRAIN_CHECK:false)
 
-$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(PIPELINE): %: %.c
+# The holder's request taken on its rising edge, so an MSHR already free
+# when it rises is missed
+$(EDGE).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 REQUEST_LEVEL:false COVERS:false DRAIN_CHECK:false)
+
+# A second lane that merges while the first waits, and hit lanes that
+# replay, with the rule as written
+$(LANES).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 OTHER_LANE:true HIT_REPLAY:true DRAIN_CHECK:false)
+
+# A wait of the served lane that meets the holder's record from before its
+# turn is not recorded
+$(OLD_REC).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 OTHER_LANE:true RECORD_REPLACED:false COVERS:false DRAIN_CHECK:false)
+
+# A pin kept through every group in which a hit lane replays
+$(REPLAY).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 HIT_REPLAY:true REPLAY_KEEP_ONCE:false COVERS:false DRAIN_CHECK:false)
+
+$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(EDGE) $(LANES) $(OLD_REC) $(REPLAY) $(PIPELINE): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # ----------------------------------------------------------------------------
@@ -134,6 +160,18 @@ protocol-loose-hold: $(LOOSE)
 
 protocol-no-priority: $(NO_FIRST)
 	$(call run_failing_model,MSHR reserved past the holder)
+
+protocol-edge-request: $(EDGE)
+	$(call run_failing_model,free MSHR reaches the holder's request)
+
+protocol-other-lane: $(LANES)
+	$(run_model)
+
+protocol-old-record: $(OLD_REC)
+	$(call run_failing_model,served lane's fill without the holder as a waiter)
+
+protocol-replay-pin: $(REPLAY)
+	$(call run_failing_model,filled line pinned past two groups of its waiter)
 
 pipeline: $(PIPELINE)
 	$(run_model)

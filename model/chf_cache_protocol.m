@@ -17,6 +17,16 @@ const
   FLAG_KEPT_IN_FLIGHT  : true;
   HOLD_KEPT            : true;
   PRIORITY_RESERVATION : true;
+  REQUEST_LEVEL        : true;
+  RECORD_REPLACED      : true;
+  REPLAY_KEEP_ONCE     : true;
+
+  -- A second lane of a group that merges into another slot's live MSHR
+  -- while the first lane finds the file full or blocks, and a lane that
+  -- hits and replays for a sub-bank entry or a fill beat. Both are left out
+  -- of the runs that do not need them to save states.
+  OTHER_LANE : false;
+  HIT_REPLAY : false;
 
   -- Error fills, the abort and the drain check can be left out of a run to
   -- save states. Without the drain check traffic never stops, and only the
@@ -39,6 +49,7 @@ type
   slot_t : 0 .. SLOT_COUNT - 1;
   set_t  : 0 .. SET_COUNT - 1;
   pass_count_t : 0 .. TURN_PASS_LIMIT + 1;
+  pin_count_t  : 0 .. 3;
 
   ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED };
   pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_WAIT, PASS_ERROR, PASS_FINISH };
@@ -60,6 +71,8 @@ type
     resv    : resv_t;
     starved : boolean;
     waiting : boolean;
+    replay  : boolean;
+    pins    : pin_count_t;
     seen    : array [ray_t] of boolean;
     took    : array [ray_t] of boolean;
   end;
@@ -71,6 +84,8 @@ type
     waiters  : array [ray_t] of boolean;
     reserved : boolean;
     owner    : ray_t;
+    missed   : boolean;
+    served   : boolean;
   end;
 
   -- Read tracker entry of an MSHR's fill, with a ghost bit marking data read
@@ -94,6 +109,7 @@ type
     held    : boolean;
     set     : set_t;
     passes  : pass_count_t;
+    kept    : boolean;
   end;
 
 var
@@ -105,6 +121,10 @@ var
   turn        : turn_r;
   abort_armed : boolean;
   drain       : boolean;
+
+  -- Scratch of one lookup, false between steps
+  met         : boolean;
+  stale       : boolean;
 
 -- ============================================================================
 -- Queries
@@ -150,6 +170,11 @@ end;
 function has_record(r : ray_t) : boolean;
 begin
   return exists m : mshr_t do mshr[m].waiters[r] end;
+end;
+
+function pins_filled(r : ray_t) : boolean;
+begin
+  return exists m : mshr_t do mshr[m].waiters[r] & mshr[m].state = MSHR_FILLED end;
 end;
 
 function any_full_waiter() : boolean;
@@ -249,8 +274,11 @@ end;
 procedure drop_record(r : ray_t; m : mshr_t);
 begin
   mshr[m].waiters[r] := false;
+  ray[r].replay := false;
+  ray[r].pins   := 0;
   if holder(r) then
     turn.passes := 0;
+    turn.kept   := false;
   end;
 end;
 
@@ -259,12 +287,40 @@ begin
   for m : mshr_t do
     mshr[m].waiters[r] := false;
   end;
+  ray[r].replay := false;
+  ray[r].pins   := 0;
+  if holder(r) then
+    turn.kept := false;
+  end;
 end;
 
 procedure free_mshr(m : mshr_t);
 begin
-  mshr[m].state := MSHR_FREE;
+  mshr[m].state  := MSHR_FREE;
+  mshr[m].missed := false;
+  mshr[m].served := false;
   undefine mshr[m].slot;
+end;
+
+procedure clear_served();
+begin
+  for m : mshr_t do
+    mshr[m].served := false;
+  end;
+end;
+
+-- A request taken on its rising edge only sees MSHRs that free later, so
+-- an MSHR already free when it rises is missed
+procedure set_request();
+begin
+  turn.request := true;
+  if !REQUEST_LEVEL then
+    for m : mshr_t do
+      if open_mshr(m) then
+        mshr[m].missed := true;
+      end;
+    end;
+  end;
 end;
 
 -- A filled MSHR frees, and gives its way back, in the step in which its
@@ -287,6 +343,7 @@ begin
     if mshr[m].reserved & mshr[m].owner = r then
       assert mshr[m].state = MSHR_FREE "reserved MSHR in use";
       mshr[m].reserved := false;
+      mshr[m].missed   := false;
       undefine mshr[m].owner;
     end;
   end;
@@ -328,6 +385,8 @@ begin
   undefine turn.ray;
   turn.request := false;
   turn.passes  := 0;
+  turn.kept    := false;
+  clear_served();
 end;
 
 -- The step completes at a READY or DONE write-back, which clears the flag
@@ -364,20 +423,24 @@ begin
   turn.held    := false;
   undefine turn.set;
   turn.passes  := 0;
+  turn.kept    := false;
   ray[q].way   := false;
+  ray[q].pins  := 0;
   if ray[q].full & PRIORITY_RESERVATION then
-    ray[q].full  := false;
-    turn.request := true;
+    ray[q].full := false;
+    set_request();
   end;
   wake(q);
 end;
 
--- The served lane is decided, so the holder's records, hold and reservation
--- are let go
+-- The served lane is decided, so the hold and the reservation are let go.
+-- Its kept record becomes an ordinary record of this group and ends at the
+-- ray's next lookup.
 procedure served_lane_decided(r : ray_t);
 begin
   if holder(r) then
-    end_records(r);
+    turn.kept := false;
+    clear_served();
     end_hold();
     turn.request := false;
     if ray[r].resv != RESV_NONE then
@@ -407,10 +470,14 @@ begin
   if holder(r) then
     turn.passes := turn.passes + 1;
     assert turn.passes <= TURN_PASS_LIMIT "holder issued more pass groups than its bound";
+  elsif pins_filled(r) then
+    ray[r].pins := ray[r].pins + 1;
+    assert ray[r].pins <= 2 "filled line pinned past two groups of its waiter";
   end;
 end;
 
--- A finish pass makes no lookup and ends the ray's records
+-- A finish pass makes no lookup and ends the ray's records. Its issue ends
+-- the step, and with it the flag and a turn that the ray holds.
 procedure issue_finish(r : ray_t);
 begin
   ray[r].state := RAY_FLIGHT;
@@ -418,22 +485,51 @@ begin
   ray[r].full  := false;
   ray[r].way   := false;
   end_records(r);
+  step_done(r);
 end;
 
--- The record of an earlier group ends at the next pass, except the
--- holder's, which is kept until its served lane is decided
+-- The record of an earlier group ends at the next pass. The holder's kept
+-- record stays until its served lane is decided, and a record that the
+-- holder did not take for its served lane ends after the lookup, unless the
+-- lookup met it (the stale flag).
 procedure begin_lookup(r : ray_t);
 begin
   if !holder(r) then
     end_records(r);
+  elsif !turn.kept & has_record(r) then
+    stale := true;
   end;
 end;
 
--- A new wait that meets a record still held is not recorded
+-- A new wait that meets a record still held is not recorded, except that
+-- every wait of the holder's served lane takes its record and replaces one
+-- that is not kept
 procedure new_wait(r : ray_t; m : mshr_t);
 begin
-  if !has_record(r) then
-    mshr[m].waiters[r] := true;
+  if !holder(r) then
+    if !has_record(r) then
+      mshr[m].waiters[r] := true;
+    end;
+  else
+    mshr[m].served := true;
+    if has_record(r) & !mshr[m].waiters[r] then
+      assert !turn.kept "served lane waits on a second MSHR";
+      if RECORD_REPLACED then
+        end_records(r);
+        mshr[m].waiters[r] := true;
+        turn.kept := true;
+        stale := false;
+      else
+        met := true;
+        if pins_filled(r) then
+          ray[r].flag := true;
+        end;
+      end;
+    else
+      mshr[m].waiters[r] := true;
+      turn.kept := true;
+      stale := false;
+    end;
   end;
   ray[r].pass := PASS_WAIT;
 end;
@@ -455,8 +551,9 @@ begin
     end_hold();
   end;
   clear_line(e);
-  mshr[m].state := MSHR_LIVE;
-  mshr[m].slot  := ray[r].slot;
+  mshr[m].state  := MSHR_LIVE;
+  mshr[m].missed := false;
+  mshr[m].slot   := ray[r].slot;
   fill[m].busy  := true;
   fill[m].stale := false;
   new_wait(r, m);
@@ -486,6 +583,8 @@ begin
   for m : mshr_t do
     mshr[m].waiters[r] := false;
   end;
+  ray[r].replay := false;
+  ray[r].pins   := 0;
   if holder(r) then
     end_turn();
   end;
@@ -521,13 +620,20 @@ begin
   end;
 end;
 
--- A group releases a reservation that it carried and did not use, and the
--- holder keeps its own. The release is made at the lookup instead of the
+-- A group releases a reservation that it carried and did not use, the
+-- holder's included. The release is made at the lookup instead of the
 -- return, which only allows more orders. A ray that nothing in the cache
 -- refers to returns at once.
 procedure end_lookup(r : ray_t);
 begin
-  if ray[r].resv = RESV_GRANTED & !holder(r) then
+  if stale & !met then
+    end_records(r);
+  end;
+  stale := false;
+  met   := false;
+  if ray[r].resv = RESV_GRANTED then
+    cover "holder's reservation released by a block" !COVERS |
+          (holder(r) & ray[r].pass = PASS_WAIT & turn.held);
     release(r);
   end;
   settle();
@@ -558,6 +664,8 @@ begin
     ray[r].resv    := RESV_NONE;
     ray[r].starved := false;
     ray[r].waiting := false;
+    ray[r].replay  := false;
+    ray[r].pins    := 0;
     for q : ray_t do
       ray[r].seen[q] := false;
       ray[r].took[q] := false;
@@ -571,6 +679,8 @@ begin
     end;
     mshr[m].reserved := false;
     undefine mshr[m].owner;
+    mshr[m].missed   := false;
+    mshr[m].served   := false;
     fill[m].busy  := false;
     fill[m].stale := false;
   end;
@@ -583,9 +693,12 @@ begin
   turn.held    := false;
   undefine turn.set;
   turn.passes  := 0;
+  turn.kept    := false;
   abort_armed  := ABORT_ONCE;
   drain        := false;
   invalidates  := 0;
+  met          := false;
+  stale        := false;
 end;
 
 -- ============================================================================
@@ -654,6 +767,24 @@ ruleset r : ray_t; s : slot_t do
     end_lookup(r);
   end;
 
+  -- A lane of another ray that hits and replays keeps a record that pins
+  -- the line through one group, and the ray is woken at once. The served
+  -- lane never replays on a hit.
+  rule "lookup hit replays"
+    HIT_REPLAY & issuable(r, s) & line_hit(s) & !holder(r) & !line[set_of(s)].failed
+  ==>
+  begin
+    issue(r, s);
+    if pins_filled(r) & (!REPLAY_KEEP_ONCE | !ray[r].replay) then
+      ray[r].replay := true;
+    else
+      end_records(r);
+    end;
+    ray[r].pass := PASS_WAIT;
+    ray[r].flag := true;
+    end_lookup(r);
+  end;
+
   ruleset m : mshr_t do
     rule "lookup merge"
       issuable(r, s) & !line_hit(s) &
@@ -691,7 +822,7 @@ ruleset r : ray_t; s : slot_t do
     begin_lookup(r);
     starve(r);
     if holder(r) & PRIORITY_RESERVATION then
-      turn.request := true;
+      set_request();
     else
       ray[r].full := true;
     end;
@@ -727,6 +858,20 @@ ruleset r : ray_t; s : slot_t do
 
 end;
 
+-- A second lane of the group that found the file full or blocked merges
+-- into another slot's live MSHR and takes the record. The merge is allowed
+-- at any time in flight, which only adds orders.
+ruleset r : ray_t; m : mshr_t do
+  rule "other lane merges"
+    OTHER_LANE & ray[r].state = RAY_FLIGHT & ray[r].pass = PASS_WAIT &
+    !holder(r) & !has_record(r) & (ray[r].full | ray[r].way) &
+    mshr[m].state = MSHR_LIVE & mshr[m].slot != ray[r].slot
+  ==>
+  begin
+    mshr[m].waiters[r] := true;
+  end;
+end;
+
 -- ============================================================================
 -- Fills
 -- ============================================================================
@@ -739,6 +884,8 @@ ruleset m : mshr_t; ok : boolean do
   begin
     switch mshr[m].state
     case MSHR_LIVE:
+      assert !mshr[m].served | (turn.valid & mshr[m].waiters[turn.ray])
+             "served lane's fill without the holder as a waiter";
       e := set_of(mshr[m].slot);
       line[e].valid  := true;
       line[e].slot   := mshr[m].slot;
@@ -768,7 +915,7 @@ end;
 -- The holder's request takes the next open MSHR ahead of the round-robin
 ruleset m : mshr_t do
   rule "reserve for the holder"
-    open_mshr(m) & turn.valid & turn.request
+    open_mshr(m) & !mshr[m].missed & turn.valid & turn.request
   ==>
   begin
     assert ray[turn.ray].resv = RESV_NONE "holder reserved twice";
@@ -951,6 +1098,11 @@ invariant "reservation owner can use it"
        ray[mshr[m].owner].state != RAY_FREE)
   end;
 
+invariant "free MSHR reaches the holder's request"
+  forall m : mshr_t do
+    (open_mshr(m) & turn.valid & turn.request) -> !mshr[m].missed
+  end;
+
 invariant "holder's request only without a reservation"
   (turn.valid & turn.request) -> ray[turn.ray].resv = RESV_NONE;
 
@@ -978,9 +1130,8 @@ cover "holder parked on its request beside a full-file waiter"
   !COVERS | turn.valid & turn.request & ray[turn.ray].state = RAY_PARKED &
   exists q : ray_t do ray[q].full end;
 
-cover "holder's reservation kept across a block"
-  !COVERS | turn.valid & turn.held & ray[turn.ray].resv != RESV_NONE &
-  ray[turn.ray].state = RAY_PARKED;
+cover "holder reserved again after a block"
+  !COVERS | turn.valid & turn.held & ray[turn.ray].resv != RESV_NONE;
 
 cover "three rays starved at once"
   !COVERS | RAY_COUNT < 3 | exists a : ray_t do exists b : ray_t do exists c : ray_t do
@@ -992,5 +1143,11 @@ cover "holder finished by an error line"
 
 cover "holder aborted with a reservation"
   !COVERS | !ABORT_ONCE | (turn.valid & ray[turn.ray].aborted & ray[turn.ray].resv != RESV_NONE);
+
+cover "pin kept through a replay"
+  !COVERS | !HIT_REPLAY | exists r : ray_t do ray[r].replay & pins_filled(r) end;
+
+cover "holder with a record of another lane"
+  !COVERS | !OTHER_LANE | (turn.valid & !turn.kept & has_record(turn.ray));
 
 liveness "unit drains" !DRAIN_CHECK | quiescent();
