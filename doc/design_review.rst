@@ -912,7 +912,8 @@ stage tables, with ``chf_box`` at 15 cycles, ``chf_xform`` at 11, a step
 loop of 107 cycles (100 stripped) and the fill head register. A second
 review of the corrected text found R1 to R4, whose fixes raise U to max(2
 Pa, E) and T to 295,276 cycles in the full build (interface specification,
-section 5.4).
+section 5.4). A third review found V1 to V5. V1 raises Ra by one pass and T
+to 323,996 cycles in the full build.
 
 The following table gives the findings.
 
@@ -1103,3 +1104,50 @@ The following table gives the findings.
        build (interface specification, section 5.4)
      - ``make model`` (``protocol-replay-pin`` must fail,
        ``protocol-other-lane`` passes). Not covered by a simulation
+   * - V1
+     - Every MSHR is free but reserved for another ray of the full-file
+       mask when the holder's served lane misses, so the holder meets a
+       full file and sets its request. Each reservation is allocated only by
+       its ray's next pass, up to Pa later, and the MSHR then fills and
+       frees before it can be reserved for the holder. The wait is about
+       4,620 cycles in the full build against Ra of 3,906
+     - Medium
+     - Ra counts the carry of a reservation granted before the request and
+       becomes F + U + 2 + 2 Pa, which gives T 323,996 and W 84,306,820 in
+       the full build and T 226,140 and W 15,382,212 in the layout build
+       (interface specification, section 5.4)
+     - Reading. The watchdogs of ``dv/unit/bcache_turn`` and
+       ``cache_turns`` are computed from the new Ra, and no case drives
+       every MSHR reserved at the request
+   * - V2
+     - The watchdog figures that the test plan gave for ``turn_overfill``
+       at 120-cycle fills matched U = max(Pa, E), the U before R4
+     - Low
+     - The benches compute U = max(2 Pa, E) and Ra of V1, and the test
+       plan gives the figures that they print
+     - ``dv/unit/bcache_turn``
+   * - V3
+     - The memory holds AWREADY low while the result of a waiter finished
+       by an error line waits to be written. Its slot is never freed, so
+       the line it pins never returns to the held set and the turn passes T
+     - Low
+     - The memory assumptions of section 5.4 of the interface
+       specification say that AWREADY and WREADY are not held low while a
+       result write waits, because term E depends on it
+     - Reading
+   * - V4
+     - A ray whose lanes miss one after another in each cache is not
+       starved until a lane blocks, so its step can pass W by the part
+       before the first starved cycle, while ``cache_turns`` checked every
+       step against W
+     - Low
+     - W is counted from the first starved cycle, as section 5.4 of the
+       interface specification says, and the test plan states what the
+       top-level check times
+     - Reading
+   * - V5
+     - The test plan still described ``holder_leaves`` as holding the set
+       from a block made before the turn, which D5 no longer sets
+     - Low
+     - The case and its description follow D5
+     - ``dv/unit/bcache`` (``holder_leaves``)

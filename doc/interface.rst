@@ -684,7 +684,9 @@ A turn serves the holder's pending lanes one at a time, lowest candidate
 first. In each cache a lane waits for at most four events in series. The
 first is a wait for an MSHR, which frees only after its own fill and the
 next pass group of each waiter, or the group after it when a lane of that
-group hit and replays. The second is a wait for a way of a set whose ways were
+group hit and replays. Every MSHR can already be reserved for another ray
+when the holder's request is set, and such a reservation is allocated only
+by that ray's next pass, so the first fill can start a pass later. The second is a wait for a way of a set whose ways were
 taken meanwhile by MSHRs allocated from later frees. The third is a second
 wait for an MSHR, because a reservation that the holder's group carried
 while it blocked is released at the end of that group. The fourth is the
@@ -706,6 +708,9 @@ enforce:
 * Read bursts return in the order of their AR handshakes, and the first
   beat of each is offered at most the memory latency after its handshake.
 * A write response returns at most the memory latency after its W beat.
+* AWREADY and WREADY are not held low while a result write waits, because a
+  waiter finished by an error line pins its line until its result is
+  written (term E).
 
 The unit queues each cache's fill requests in the order of their MSHR
 grants, and ``chf_mem`` grants fills ahead of the other reads, with one other
@@ -734,41 +739,43 @@ F    Fill, grant to last beat written   4 + 2 x 200 + 3 x 16 x 16       1,750   
                                         + 36 x 16 + 2
 E    Error waiter to its slot free      2 L + R + (S - 1) + 202         1,251      1,237      675
 U    Fill to the free of its MSHR       max(2 Pa, E)                    1,436      1,422      675
-Ra   Wait for an MSHR                   F + U + 2 + Pa                  3,906      3,885      2,761
+Ra   Wait for an MSHR                   F + U + 2 + 2 Pa                4,624      4,596      3,095
 Rb   Wait for a way of the held set     F + U + Pa                      3,904      3,883      2,759
 Rc   Own fill                           F + Pa                          2,468      2,461      2,084
-K    Round of one lane in one cache     2 Ra + Rb + Rc                  14,184     14,114     10,365
-C    Rounds of one lane                 Pa + 2 K + Ra + Rb              36,896     36,707     26,584
-T    Turn                               8 C + L                         295,276    293,757    212,780
+K    Round of one lane in one cache     2 Ra + Rb + Rc                  15,620     15,536     11,033
+C    Rounds of one lane                 Pa + 2 K + Ra + Rb              40,486     40,262     28,254
+T    Turn                               8 C + L                         323,996    322,197    226,140
 H    Hand-over                          2 + (S - 1)                     261        261        69
-W    Wait of a starved ray, no commit   S (T + H)                       76,839,620 76,444,680 14,473,732
-W1   Added by each commit               C + 16                          36,912     36,723     26,600
+W    Wait of a starved ray, no commit   S (T + H)                       84,306,820 83,839,080 15,382,212
+W1   Added by each commit               C + 16                          40,502     40,278     28,270
 ==== ================================== =============================== ========== ========== ==========
 
 The terms are made up as follows. N holds 15 other members of the ray's own
 group and one pick of each other group between two picks of its group. Every
 pick can be followed by a record of two passes, and the pass FIFO can hold
 32 passes ahead, which gives R. A counts the pick to the issue (3),
-``chf_box`` (15), the pass FIFO (1), ``chf_xform`` (11) and ``chf_bcache`` up
-to its brick allocation stage (6). F allows 4 cycles from the grant to the
-read request and the memory latency twice, once for the read entries that
-the request waits for and once for its own burst. Ahead of its last beat the
-read channel carries at most 52 bursts of 16 beats: the 32 reads that can be
-outstanding at the request, 15 other fills and 4 other reads granted ahead
-of it, and its own. At most 16 of them are brick fills, whose beats take up
-to three cycles each at the banks. A beat is written two cycles after it
-arrives at the earliest. A woken waiter pins a filled line through its next
-pass group, and through one more when a lane of that group hit and replays,
-which gives 2 Pa in U. E is the time for which a waiter finished by an
-error line pins the line. Its group in flight returns, it issues again,
-finds the error line and writes back, and its result then waits behind up
-to S - 1 others in the done queue and for a write response of 200 cycles.
-The slot free follows two cycles later. C holds the first pass, one round
-in each cache and the MSHR and way waits of an indirection line evicted
-during the brick wait. H is the registered pick and one dropped pick for
-each other slot whose step ends in the cycle in which the pick would land.
-A commit can invalidate a line that the holder pins, which costs one
-round, and places 16 copy tokens ahead in the ready round-robin, which
+``chf_box`` (15), the pass FIFO (1), ``chf_xform`` (11) and ``chf_bcache``
+up to its brick allocation stage (6). F allows 4 cycles from the grant to
+the read request and the memory latency twice, once for the read entries
+that the request waits for and once for its own burst. Ahead of its last
+beat the read channel carries at most 52 bursts of 16 beats: the 32 reads
+that can be outstanding at the request, 15 other fills and 4 other reads
+granted ahead of it, and its own. At most 16 of them are brick fills, whose
+beats take up to three cycles each at the banks. A beat is written two
+cycles after it arrives at the earliest. A woken waiter pins a filled line
+through its next pass group, and through one more when a lane of that group
+hit and replays, which gives 2 Pa in U. Ra holds two passes, one for the
+other ray that carries a reservation granted before the holder's request and
+one for the holder's own pass after its grant. E is the time for which a
+waiter finished by an error line pins the line. Its group in flight returns,
+it issues again, finds the error line and writes back, and its result then
+waits behind up to S - 1 others in the done queue and for a write response
+of 200 cycles. The slot free follows two cycles later. C holds the first
+pass, one round in each cache and the MSHR and way waits of an indirection
+line evicted during the brick wait. H is the registered pick and one dropped
+pick for each other slot whose step ends in the cycle in which the pick
+would land. A commit can invalidate a line that the holder pins, which costs
+one round, and places 16 copy tokens ahead in the ready round-robin, which
 gives W1.
 
 The following table gives the probe by which a test counts and times turns.
