@@ -29,8 +29,8 @@ never drains the unit.
   in two copies so that two lanes can read it at once, 16 MSHRs with merged
   secondary misses, hit-under-miss, filled lines pinned until their waiters
   have looked them up, reservations for rays that find the MSHR file full,
-  one owner at a time for a set with no way to give, and error lines for
-  failed fills.
+  a priority turn that serves one starved ray at a time with a stated bound
+  on every ray's wait, and error lines for failed fills.
 - Four live scene epochs with reference counts, commit by copy tokens that
   flow through the pipeline, per-epoch invalidate lists and an indirection
   range invalidate, retirement reports in sequence order and job abort. The
@@ -152,11 +152,11 @@ separate build), its rebuild for each of its seven mutants (about 200 to
 CPU-seconds in a partial `make coverage` run) and the 176 instrumented
 top-level runs (about 3,100 CPU-seconds together, derived from the same
 partial run). This is an estimate, not a run on two cores. `make perf` and `make model` are
-not part of CI. `make model` runs four message-model runs that must pass
-(the longest 174 to 208 s) and four with an older rule that must fail on
-their property (C2 hold, O1 flag, C3 released record and the earlier turn
-rule), and the pipeline model (88 s). The whole target took 531 to 675 s
-on a loaded machine (protocol models, section 4).
+not part of CI. `make model` runs three message-model runs that must pass
+(the longest 122 s), six with one part of the priority turn taken out that
+must fail on their property, and the pipeline model (160 s). The whole
+target took 11 minutes at one thread on a loaded machine (protocol models,
+section 4).
 
 ### Layout
 
@@ -384,21 +384,13 @@ Each line is a missed target, a check not yet run, or a known weakness.
   4 LSB. The cause is the 8-bit trilinear weight, whose bound section 7.6
   of the interface specification gives with this case. A float64 model with
   the same weights is within 1 LSB on every ray.
-- The directed tests of the protocol model cases (`proto_c1` to `proto_c5`)
-  have only been run against the fixed design. The message model has one
-  set and one cache. Its two-pass run uses two ways, so no set is exhausted
-  there, and it has no error fills, no abort and no drain check. The kept
-  record and conflict wake-up of C3 are therefore checked against the
-  full-file reservation but not against the way owner, and the way owner is
-  checked with one pass per group. The rule of O2 is not modelled, and the
-  rule of O7 cannot fire with one lane per pass. The wake-up of a flagged
-  owner by a way given back is left out of the passing runs, because with
-  it the one-way run lets a ray that left the way mask while in flight be
-  passed by a ray that claims the empty mask (protocol models, section
-  6.13). A stale pick is retried at any later step instead of in the next
-  cycle. The pipeline model is cut down to lanes reading row 0 of one set,
-  with no reads of other sets at the bank stage, and it has no pinned lines
-  and no way owner.
+- The Murphi message model checks the priority turn with two sets of one
+  way, two MSHRs and up to four rays, with error fills and one abort, but
+  the four-ray run is searched only to depth 12, no run checks the drain
+  (liveness), and the model has one cache, one lane a step and atomic
+  lookups (protocol models, section 2). The pipeline model does not step
+  the turn. The directed tests `proto_c1` to `proto_c5` have only been run
+  against the fixed design.
 - The mutants' split into control and data lines is a pattern match on the
   line, not a review.
 - Verilator 5.052 never counts an arm of an if or case statement whose body
