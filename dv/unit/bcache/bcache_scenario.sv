@@ -83,9 +83,10 @@ module bcache_scenario
   localparam int OWNER_RELEASE_DELAY = 1000;
   localparam int OWNER_RELEASE_GAP = 600;
 
-  // Leaving-holder case: fills held for every way of indirection set 0, the
-  // priority ray blocks there and is aborted once the ways are back, and one
-  // claimer a cycle looks up the held set around its FINISH pass
+  // Leaving-holder case: fills held for every way of indirection set 0. The
+  // priority ray blocks there before its turn, blocks again in its first
+  // group of the turn and is aborted once the ways are back, and one claimer
+  // a cycle looks up the held set around its FINISH pass.
   localparam int LEAVE_HOLDERS = CFG.ind_ways;
   localparam int LEAVE_OWNER = LEAVE_HOLDERS + 1;
   localparam int LEAVE_CLAIMER = LEAVE_OWNER + 1;
@@ -93,6 +94,7 @@ module bcache_scenario
   localparam int LEAVE_LATE = 5;
   localparam int LEAVE_CLAIMERS = LEAVE_EARLY + LEAVE_LATE;
   localparam int LEAVE_RAYS = LEAVE_CLAIMER + LEAVE_CLAIMERS;
+  localparam int LEAVE_FIRST_RETURN = 100;
   localparam int LEAVE_RETURN_AT = RELEASE_AT + 500;
   localparam int LEAVE_FINISH_AT = LEAVE_RETURN_AT + 20;
 
@@ -359,6 +361,8 @@ module bcache_scenario
   // issue, and each claimer's issues, wake-up and line read
   bit         turn_held;
   int         turn_slot;
+  int         owner_groups;
+  int         turn_group_at;
   int         turn_end_at;
   int         finish_at;
   int         claimer_issue  [LEAVE_CLAIMERS];
@@ -370,7 +374,7 @@ module bcache_scenario
     if (SCENARIO == PIN_REPLAY && r == PIN_RAY && pin_step == 1) return 300;
     if (SCENARIO == PIN_REPLAY && r == PIN_BLOCKED) return 20;
     if (SCENARIO == HOLDER_LEAVES && r == LEAVE_OWNER && !ray_abort[r]) begin
-      return LEAVE_RETURN_AT - cycle;
+      return owner_groups == 1 ? LEAVE_FIRST_RETURN : LEAVE_RETURN_AT - cycle;
     end
     return $urandom_range(return_min, return_max);
   endfunction
@@ -466,9 +470,10 @@ module bcache_scenario
     end
   endtask
 
-  // The turn ends when the holder's FINISH pass reaches the line allocation
-  // stage. A claimer that allocates before then must not take a way of the
-  // held set, and one that blocked must be woken by the end of the hold.
+  // The holder's block in its first group of the turn sets the hold, and the
+  // turn ends when its FINISH pass reaches the line allocation stage. A
+  // claimer that looks up the set before then must not take a way there, and
+  // one that blocked must be woken by the end of the hold.
   task automatic check_leave();
     bit early;
     bit late;
@@ -540,6 +545,8 @@ module bcache_scenario
     line_requests = 0;
     turn_held = 1'b0;
     turn_slot = -1;
+    owner_groups = 0;
+    turn_group_at = -1;
     turn_end_at = -1;
     finish_at = -1;
     for (int k = 0; k < LEAVE_CLAIMERS; k++) begin
@@ -812,11 +819,12 @@ module bcache_scenario
         end
         if (cycle == ABORT_AT) begin
           if (!turn_held || turn_slot != LEAVE_OWNER || ray_served[LEAVE_OWNER] ||
-              !ray_park[LEAVE_OWNER]) begin
+              !ray_park[LEAVE_OWNER] || turn_group_at < 0) begin
             fail($sformatf(
-                 "setup: the blocked ray does not hold the turn (held %0b by %0d)",
+                 "setup: the blocked ray does not hold the turn (held %0b by %0d, %0d groups)",
                  turn_held,
-                 turn_slot
+                 turn_slot,
+                 owner_groups
                  ));
           end
           for (int r = 1; r <= LEAVE_HOLDERS; r++) begin
@@ -826,7 +834,7 @@ module bcache_scenario
           end
         end
         if (cycle == RELEASE_AT) hold_lines = 1'b0;
-        if (ray_state[LEAVE_OWNER] == RAY_READY && ray_used[LEAVE_OWNER]) begin
+        if (ray_state[LEAVE_OWNER] == RAY_READY && turn_group_at >= 0) begin
           ray_abort[LEAVE_OWNER] = 1'b1;
         end
 
@@ -878,6 +886,16 @@ module bcache_scenario
               if (pin_step > 2) pin_step = 2;
             end
             if (SCENARIO == HOLDER_LEAVES && r == LEAVE_OWNER && ray_abort[r]) finish_at = cycle;
+            if (SCENARIO == HOLDER_LEAVES && r == LEAVE_OWNER && !ray_abort[r]) begin
+              owner_groups++;
+              if (owner_groups == 2) begin
+                if (!turn_held || turn_slot != LEAVE_OWNER) begin
+                  fail("setup: the blocked ray issued its second group without the turn");
+                end else begin
+                  turn_group_at = cycle;
+                end
+              end
+            end
             if (SCENARIO == HOLDER_LEAVES && r >= LEAVE_CLAIMER) begin
               if (claimer_issue[r-LEAVE_CLAIMER] < 0) claimer_issue[r-LEAVE_CLAIMER] = cycle;
               else if (claimer_again[r-LEAVE_CLAIMER] < 0) claimer_again[r-LEAVE_CLAIMER] = cycle;
@@ -912,10 +930,18 @@ module bcache_scenario
           break;
         end
       end else if (SCENARIO == HOLDER_LEAVES) begin
-        if (all_done(0, LEAVE_RAYS) || cycle == FINISH_LIMIT) begin
+        if (all_done(1, LEAVE_RAYS - 1) || cycle == FINISH_LIMIT) begin
           check_leave();
           if (cycle == FINISH_LIMIT) fail("rays of the case did not finish");
-          else $display("%s: done by cycle %0d", label(), cycle);
+          else
+            $display(
+                "%s: done by cycle %0d, turn group at %0d, FINISH at %0d, turn end at %0d",
+                label(),
+                cycle,
+                turn_group_at,
+                finish_at,
+                turn_end_at
+            );
           break;
         end
       end else if (SCENARIO == PIN_REPLAY || SCENARIO == WAY_OWNER || SCENARIO == REISSUE) begin
