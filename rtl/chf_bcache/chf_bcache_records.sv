@@ -494,8 +494,8 @@ module chf_bcache_records
   // pass of the next group whatever its lanes do
   f_replay_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      brick_pass && brick_last_i && old_live[BRICK] && replay_once && !own && !renew &&
-          !stage_kept[BRICK] && !clash && !decide_keep |-> release_old[BRICK]);
+      !(brick_pass && brick_last_i && old_live[BRICK] && replay_once && !own && !renew &&
+        !stage_kept[BRICK] && !clash && !decide_keep && !release_old[BRICK]));
 
   // A wait of the served lane leaves the holder with a kept brick record, and
   // the deciding pass turns that record into one of its own group
@@ -517,11 +517,11 @@ module chf_bcache_records
 
   f_served_wait_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      served_wait_q |-> kept_q[BRICK] && held_q[BRICK][holder_i]);
+      !(served_wait_q && !(kept_q[BRICK] && held_q[BRICK][holder_i])));
 
   f_decided_record_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      decide_keep_q |-> held_q[BRICK][decide_ray_q] && !kept_q[BRICK]);
+      !(decide_keep_q && !(held_q[BRICK][decide_ray_q] && !kept_q[BRICK])));
 
   c_replay_once :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
