@@ -402,13 +402,15 @@ module fv_waiters
   l_record_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !record_wrong);
 
-  // A ray owed a wake-up is in a mask or holds a record of a live MSHR, and
-  // without the brick record once its next group has issued
+  // A ray owed a wake-up is in a mask, on the holder's full-file request or
+  // holds a record of a live MSHR, and without the brick record once its
+  // next group has issued
   logic [RAYS-1:0] live_brick;
   logic [RAYS-1:0] live_other;
 
   always_comb begin
-    live_other = u_waiters.full_q | u_waiters.way_q;
+    live_other = u_waiters.full_q | u_waiters.way_q |
+        (u_waiters.holder_waiting ? RAYS'(1) << u_waiters.holder : '0);
     live_brick = '0;
     for (int r = 0; r < RAYS; r++) begin
       if (u_waiters.u_records.held_q[IND][r] && state_q[u_waiters.u_records.target_q[IND][r]] == MSHR_LIVE) begin
