@@ -32,6 +32,11 @@ module bcache_progress
   // 7: random steps on bricks that overfill four sets
   // 8: it merged on another ray's held fill before its turn, and its
   //    served lane then allocates in the turn
+  // 9 (D5): it blocks on the held set before its turn lands, another ray
+  //    takes a way given back there, and its first group of the turn blocks
+  //    and holds the set
+  // 10 (R3): its lanes 0 and 2 are on one brick, lane 0 is decided by a hit
+  //    and lane 2 replays for a third sub-bank entry
   localparam int CASE_C4 = 0;
   localparam int CASE_G1 = 1;
   localparam int CASE_G2 = 2;
@@ -41,7 +46,9 @@ module bcache_progress
   localparam int CASE_O7 = 6;
   localparam int CASE_OVERFILL = 7;
   localparam int CASE_R1 = 8;
-  localparam int CASES = 9;
+  localparam int CASE_D5 = 9;
+  localparam int CASE_R3 = 10;
+  localparam int CASES = 11;
 
   int case_now;
 
@@ -229,7 +236,9 @@ module bcache_progress
         "turn_error_line",
         "turn_two_lanes",
         "turn_overfill",
-        "turn_prior_record"
+        "turn_prior_record",
+        "turn_hold_start",
+        "turn_same_line"
     };
     return names[case_now];
   endfunction
@@ -396,33 +405,35 @@ module bcache_progress
     ROLE_BACKGROUND
   } role_e;
 
-  ray_state_e             ray_state     [RAYS];
-  role_e                  ray_role      [RAYS];
-  bit                     ray_flag      [RAYS];
-  bit                     ray_park      [RAYS];
-  bit                     ray_error     [RAYS];
-  bit                     ray_gate      [RAYS];
-  bit                     ray_watched   [RAYS];
-  bit                     ray_admitted  [RAYS];
-  bit                     ray_first     [RAYS];
-  int                     ray_ready_at  [RAYS];
-  int                     ray_return    [RAYS];
-  int                     ray_free_at   [RAYS];
-  int                     ray_free_delay[RAYS];
-  int                     ray_wake_delay[RAYS];
-  int                     ray_steps     [RAYS];
-  int                     ray_done_at   [RAYS];
-  int                     ray_wait_from [RAYS];
-  int                     ray_issued_at [RAYS];
-  int                     ray_entry     [RAYS] [LANES];
-  logic       [LANES-1:0] ray_pending   [RAYS];
-  int                     issued_cand   [RAYS] [LANES];
+  ray_state_e             ray_state      [RAYS];
+  role_e                  ray_role       [RAYS];
+  bit                     ray_flag       [RAYS];
+  bit                     ray_park       [RAYS];
+  bit                     ray_error      [RAYS];
+  bit                     ray_gate       [RAYS];
+  bit                     ray_watched    [RAYS];
+  bit                     ray_admitted   [RAYS];
+  bit                     ray_first      [RAYS];
+  int                     ray_ready_at   [RAYS];
+  int                     ray_return     [RAYS];
+  int                     ray_free_at    [RAYS];
+  int                     ray_free_delay [RAYS];
+  int                     ray_error_delay[RAYS];
+  int                     ray_wake_delay [RAYS];
+  int                     ray_steps      [RAYS];
+  int                     ray_done_at    [RAYS];
+  int                     ray_wait_from  [RAYS];
+  int                     ray_issued_at  [RAYS];
+  int                     ray_entry      [RAYS] [LANES];
+  int                     ray_cell_z     [RAYS] [LANES];
+  logic       [LANES-1:0] ray_pending    [RAYS];
+  int                     issued_cand    [RAYS] [LANES];
   int                     pointer;
   int                     longest_wait;
   int                     longest_ray;
   bit                     background_on;
   bit                     ind_evict;
-  int                     pool          [   $];
+  int                     pool           [   $];
 
   task automatic clear_rays();
     for (int r = 0; r < RAYS; r++) begin
@@ -439,6 +450,7 @@ module bcache_progress
       ray_return[r] = -1;
       ray_free_at[r] = 0;
       ray_free_delay[r] = FREE_DELAY;
+      ray_error_delay[r] = RETURN_DELAY;
       ray_wake_delay[r] = 0;
       ray_steps[r] = 0;
       ray_done_at[r] = -1;
@@ -447,6 +459,7 @@ module bcache_progress
       ray_pending[r] = '0;
       for (int l = 0; l < LANES; l++) begin
         ray_entry[r][l]   = -1;
+        ray_cell_z[r][l]  = 0;
         issued_cand[r][l] = -1;
       end
     end
@@ -599,6 +612,7 @@ module bcache_progress
         pass.lane[lane].ind_index = IND_INDEX_W'(ray_entry[r][c]);
         pass.lane[lane].margin = fix_t'(32'h0001_0000);
         pass.lane[lane].dist_scale = dscale_t'(16'h1000);
+        pass.lane[lane].cell_z = 3'(ray_cell_z[r][c]);
         lane++;
       end
     end
@@ -707,6 +721,11 @@ module bcache_progress
     end
   endtask
 
+  // Passes of the same-line case's ray in which lane 0 hit and lane 2 of the
+  // same brick replayed
+  int same_line_ray;
+  int same_line_replays;
+
   // The holder's served lane is still pending and no fill of its brick is in
   // flight, so with a way of its set free it waits on a full file
   int cover_error_full;
@@ -799,7 +818,13 @@ module bcache_progress
             endcase
           end
         end
-        ray_return[r] = cycle + RETURN_DELAY;
+        if (case_now == CASE_R3 && r == same_line_ray && sample.side.kind != PASS_FINISH &&
+            issued_cand[r][0] == 0 && issued_cand[r][1] == 1 && issued_cand[r][2] == 2 &&
+            sample.lane[0].outcome == LANE_SAMPLE && sample.lane[1].outcome == LANE_SAMPLE &&
+            sample.lane[2].outcome == LANE_PENDING) begin
+          same_line_replays++;
+        end
+        ray_return[r] = cycle + (ray_error[r] ? ray_error_delay[r] : RETURN_DELAY);
       end
 
       // Wake-ups, then returns, so a wake in the return cycle is kept
@@ -1103,6 +1128,8 @@ module bcache_progress
     line_refills = 0;
     watch_slot = -1;
     slot_refills = 0;
+    same_line_ray = -1;
+    same_line_replays = 0;
     background_on = 1'b0;
     ind_evict = 1'b0;
     pointer = 0;
@@ -1332,9 +1359,11 @@ module bcache_progress
   // starved ray behind it must take the way well before the first starved ray's slot is
   // freed.
   task automatic error_line_case();
+    localparam int ERROR_RETURN_DELAY = 1500;
     int start;
     int error_slot;
     int error_entry;
+    int error_at;
     hold_set(HOLDER, WAYS);
     wait_requests(WAYS, "the holders");
     error_slot = fresh_slot(EVICT_SET);
@@ -1344,6 +1373,7 @@ module bcache_progress
     admit(MERGER, error_entry);
     settle(300);
     ray_free_delay[FIRST] = HELD_FREE_DELAY;
+    ray_error_delay[FIRST] = ERROR_RETURN_DELAY;
     cover_error_full = 0;
     admit(FIRST, e_first, error_entry);
     settle(300);
@@ -1358,14 +1388,35 @@ module bcache_progress
     settle(300);
     mark_starved(SECOND);
 
-    // The error line is installed first. A way given back then sends the
-    // served lane to the full file, and the other lane hits the error line.
+    // The error line is installed first, and the other lane hits it
     slot_held[error_slot] = 1'b0;
-    settle(400);
-    return_fill(HOLDER);
     start = cycle;
+    while (!ray_error[FIRST] && ray_done_at[FIRST] < 0 && cycle - start < CASE_LIMIT) begin
+      @(negedge clk);
+    end
+    error_at = cycle;
+
+    // The error pass's write-back is held back. The holder's hold ends one
+    // cycle after that pass, so a way given back in the held set must reach
+    // the second starved ray, blocked there, before the DONE write-back.
+    // Three fillers return as well, so that the full-file waiters ahead of
+    // that ray do not take every MSHR.
+    return_fill(HOLDER);
+    for (int f = FILLER; f < FILLER + 3; f++) begin
+      settle(20);
+      return_fill(f);
+    end
     while (ray_done_at[FIRST] < 0 && cycle - start < CASE_LIMIT) @(negedge clk);
     if (!ray_error[FIRST]) fail("setup: the first starved ray did not finish on the error line");
+    $display("%s: error pass at cycle %0d, DONE write-back at %0d", label(), error_at,
+             ray_done_at[FIRST]);
+    if (!slot_requested.exists(entry_slot[e_second])) begin
+      fail($sformatf(
+           "ray %0d took no way of the held set between the error pass of ray %0d and its DONE write-back",
+           SECOND,
+           FIRST
+           ));
+    end
     if (cover_error_full == 0) begin
       fail(
           "not covered: holder finished by an error line while its served lane waits on a full file");
@@ -1452,6 +1503,149 @@ module bcache_progress
       fail($sformatf(
            "the served lane's brick (slot %0d) was read %0d times in the turn of ray %0d",
            served_slot,
+           slot_refills,
+           FIRST
+           ));
+    end
+  endtask
+
+  // Case 9: the first starved ray blocks on the held set and takes the turn
+  // with that pass in flight, and is kept from issuing. A way given back
+  // there then goes to the second ray, which blocked after it, because a
+  // block before the turn sets no hold. The first group of the turn blocks
+  // again, and the next way given back in the set must be the holder's.
+  task automatic hold_start_case();
+    localparam int LATE = WAITER;
+    int e_late;
+    int second_slot;
+    int start;
+
+    e_late = fresh_entry(1, fresh_slot(HELD_SET));
+    second_slot = entry_slot[e_second];
+    hold_set(HOLDER, WAYS);
+    wait_requests(WAYS, "the holders");
+
+    // Block and turn before the first group of the turn
+    admit(FIRST, e_first);
+    start = cycle;
+    while (!(turn_held && turn_holder == FIRST) && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (!(turn_held && turn_holder == FIRST)) begin
+      fail("setup: the first starved ray did not take the turn");
+    end
+    ray_gate[FIRST] = 1'b1;
+    slot_held[second_slot] = 1'b1;
+    admit(SECOND, e_second);
+    settle(300);
+    mark_starved(SECOND);
+    if (slot_requested.exists(second_slot)) fail("setup: the second ray did not block");
+
+    // A way given back with no hold in force
+    return_fill(HOLDER);
+    start = cycle;
+    while (!slot_requested.exists(second_slot) && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (!slot_requested.exists(second_slot)) begin
+      fail($sformatf(
+           "the way given back before the first group of ray %0d's turn did not reach ray %0d",
+           FIRST,
+           SECOND
+           ));
+    end else begin
+      $display("%s: ray %0d allocated in set %0d at cycle %0d, before the holder's first group",
+               label(), SECOND, HELD_SET, cycle);
+    end
+    if (!(turn_held && turn_holder == FIRST)) fail("setup: the turn moved before the first group");
+    if (ray_state[FIRST] == RAY_PARKED) begin
+      fail($sformatf("ray %0d was not woken when its turn landed", FIRST));
+      ray_state[FIRST] = RAY_READY;
+    end
+
+    // The first group of the turn blocks, then a later ray blocks too
+    ray_gate[FIRST] = 1'b0;
+    settle(300);
+    admit(LATE, e_late);
+    settle(300);
+    if (slot_requested.exists(entry_slot[e_late])) fail("setup: the late ray did not block");
+    watch(FIRST);
+    return_fill(HOLDER + 1);
+    for (int h = 2; h < WAYS; h++) begin
+      settle(400);
+      return_fill(HOLDER + h);
+    end
+    settle(400);
+    return_fill(SECOND);
+    finish_case(0, LATE + 1);
+  endtask
+
+  // Case 10: the first starved ray's lanes 0 and 2 are on one brick of the
+  // held set, at cells four rows apart, and lane 1 is on a brick of the set
+  // four above. Both bricks take way 0 of their sets, so with four ways or
+  // fewer all three lanes fall on one sub-bank of every bank, and lane 2
+  // needs a third entry. Lane 1's fill is held until the served lane has
+  // allocated, so that lane is still pending in the pass that decides lane
+  // 0. Later rays block on the held set, so a line that loses its pin at
+  // lane 0's decision is evicted before lane 2 replays.
+  task automatic same_line_case();
+    localparam int PRELOAD = SECOND;
+    localparam int LINE_LATENCY = 300;
+    localparam int CELL_FAR = 4;
+    localparam int LATE_COUNT = 3;
+    int line_slot;
+    int other_slot;
+    int e_line;
+    int e_other;
+    int e_late[LATE_COUNT];
+    int start;
+
+    if (4 % WAYS != 0) begin
+      $display("%s: not run, because with %0d ways rows of one brick four apart", label(), WAYS);
+      $display("%s: fall on two sub-banks, so lane 2 never needs a third entry", label());
+      return;
+    end
+    line_slot = fresh_slot(HELD_SET);
+    other_slot = fresh_slot((HELD_SET + 4) % SETS);
+    e_line = fresh_entry(1, line_slot);
+    e_other = fresh_entry(1, other_slot);
+    for (int e = 0; e < LATE_COUNT; e++) e_late[e] = fresh_entry(2, fresh_slot(HELD_SET));
+    slot_latency[line_slot] = LINE_LATENCY;
+    same_line_ray = FIRST;
+    same_line_replays = 0;
+
+    hold_set(HOLDER, WAYS);
+    wait_requests(WAYS, "the holders");
+    slot_held[other_slot] = 1'b1;
+    admit(PRELOAD, e_other, -1, -1, -1, 1'b0);
+    wait_requests(WAYS + 1, "lane 1's brick");
+
+    // Lanes 0 and 2 on one brick, the served lane blocked on the held set
+    admit(FIRST, e_line, e_other, e_line);
+    ray_cell_z[FIRST][2] = CELL_FAR;
+    start = cycle;
+    while (!(turn_held && turn_holder == FIRST) && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (!(turn_held && turn_holder == FIRST))
+      fail("setup: the first starved ray did not take the turn");
+    watch_slot = line_slot;
+
+    // Way 0 is given back to the served lane, then the set fills with waiters
+    return_fill(HOLDER);
+    start = cycle;
+    while (slot_refills == 0 && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (slot_refills == 0) fail("setup: the served lane did not allocate its brick");
+    slot_held[other_slot] = 1'b0;
+    for (int e = 0; e < LATE_COUNT; e++) begin
+      admit(EVICTOR + e, e_late[e]);
+      settle(5);
+    end
+    start = cycle;
+    while (ray_done_at[FIRST] < 0 && cycle - start < CASE_LIMIT) @(negedge clk);
+    for (int h = 1; h < WAYS; h++) return_fill(HOLDER + h);
+    finish_case(0, EVICTOR + LATE_COUNT);
+    $display("%s: %0d passes with lane 2 replayed behind lane 0, %0d reads of the brick", label(),
+             same_line_replays, slot_refills);
+    if (same_line_replays == 0) fail("setup: lane 2 never replayed for a third sub-bank entry");
+    if (slot_refills > 1) begin
+      fail($sformatf(
+           "the brick of lanes 0 and 2 (slot %0d) was read %0d times in the turn of ray %0d",
+           line_slot,
            slot_refills,
            FIRST
            ));
@@ -1572,6 +1766,8 @@ module bcache_progress
         CASE_O7: other_line_case(1'b1);
         CASE_OVERFILL: overfill_case();
         CASE_R1: prior_record_case();
+        CASE_D5: hold_start_case();
+        CASE_R3: same_line_case();
         default: ;
       endcase
       $display("%s: done by cycle %0d with %0d errors, %0d turns, longest turn %0d cycles,",
