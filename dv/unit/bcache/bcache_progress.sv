@@ -204,7 +204,7 @@ module bcache_progress
     woken_pass = loop + ready_wait + PICK_TO_ALLOCATE;
     fill = 4 + 2 * latency + BANK_BEAT_CYCLES;
     error_free = 2 * loop + ready_wait + (RAYS - 1) + latency + 2;
-    unpin = woken_pass > error_free ? woken_pass : error_free;
+    unpin = 2 * woken_pass > error_free ? 2 * woken_pass : error_free;
     mshr_wait = fill + unpin + 2 + woken_pass;
     way_wait = fill + unpin + woken_pass;
     own_fill = fill + woken_pass;
