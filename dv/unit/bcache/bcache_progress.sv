@@ -94,9 +94,9 @@ module bcache_progress
   localparam int OVERFILL_SETS = 4;
   localparam int OVERFILL_LINES = 3 * WAYS;
   localparam int OVERFILL_RAYS = RAYS < 128 ? RAYS : 128;
-  localparam int OVERFILL_CYCLES = 640000;
+  localparam int OVERFILL_CYCLES = WAYS <= 2 ? 1150000 : 640000;
   localparam int OVERFILL_SHARE = 80;
-  localparam int OVERFILL_MIN_TURNS = WAYS <= 2 ? 1000 : 20;
+  localparam int OVERFILL_MIN_TURNS = WAYS <= 2 ? 2000 : 20;
 
   // Trials of case 3, one issue offset of the first starved ray each
   localparam int O1_TRIALS = 10;
