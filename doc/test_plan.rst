@@ -498,16 +498,22 @@ The cache unit bench also runs seven directed cases, each on a cache of
 its own (``bcache_scenario``). Case 5, ``holder_leaves``, replaces the case
 of the leaving set owner, which the priority turn removed, and drives the
 same situation under the turn. Held line fills take every way of
-indirection set 0, a ray that misses there blocks, takes the turn and holds
-the set, and the fills return while it is in flight. It is then aborted,
-and nine claimers on other lines of set 0 reach the line allocation stage
-one a cycle, from four cycles before to five cycles after its FINISH pass.
-The turn and the hold end when that pass reaches the stage (interface
-specification, section 5.4). The case checks that the turn ends in exactly
-that cycle, that no claimer allocating before it takes a way of the set,
-that every claimer that blocked there is woken within two cycles of the
-turn end, and that every ray finishes. It drives the write-backs of its
-rays, which the other cases do not.
+indirection set 0, and a ray that misses there blocks and takes the turn
+with that pass in flight. A block before the turn sets no hold (design
+review row D5), so the pass returns 100 cycles after its outcome and the
+wake-up of the new holder makes it issue its first group of the turn. That
+group blocks on set 0 again and sets the hold. It is kept in flight while
+the held fills return, and the ray is aborted when it comes back. Nine
+claimers on other lines of set 0 then reach the line allocation stage one a
+cycle, from four cycles before to five cycles after the holder's FINISH
+pass. The turn and the hold end when that pass reaches the stage
+(interface specification, section 5.4). The case checks that the holder
+held the turn at its first group of the turn, that the turn ends in
+exactly the cycle of the FINISH pass, that no claimer looking up the set
+before it takes a way there, that every claimer that blocked there is
+woken within two cycles of the turn end, and that every ray of the case
+finishes within 40,000 cycles. It drives the write-backs of its rays,
+which the other cases do not.
 
 The random traffic of the bench no longer covers the slot free of a ray in
 the full-file mask. A ray finished by an error line now leaves the mask one
@@ -535,7 +541,8 @@ the order of its row. The following checks apply to every case.
 * No turn lasts longer than T, and no ray step waits longer than W. Both
   are computed from the terms of section 5.4 for the build, with the case's
   longest fill latency in place of the 200-cycle memory latency (400 cycles,
-  and 120 in ``turn_overfill``).
+  and 120 in ``turn_overfill``). U is the larger of 2 Pa and E at that
+  latency.
 * A slot takes the turn at most once while a ray that the case has made
   starved waits for it.
 * Where the first starved ray's served lane blocks on the held set, the
@@ -569,19 +576,24 @@ Case                     Row  Stimulus
                               reservation must not fire
 ``turn_ind_thrash``      O2   Background rays take a new line of the starved ray's
                               indirection set at every step while the file stays full
-``turn_error_line``      O3   The starved ray is finished by an error line and its slot is
-                              freed 5,000 cycles later. Its turn must end at its DONE
-                              write-back, and the next starved ray must take the way.
-                              The error pass must find the served lane still pending
-                              with no fill of its own, so that it waits on the full file
+``turn_error_line``      O3,  The starved ray is finished by an error line on its other
+                         R2   lane while its served lane is blocked on the held set. The
+                              error pass returns after 1,500 cycles and the slot is freed
+                              5,000 cycles later. A way of the held set and three MSHRs
+                              are then given back, and the second starved ray, blocked on
+                              the set, must allocate there before the DONE write-back,
+                              because the hold ends one cycle after the error pass. The
+                              turn must end at the DONE write-back. The error pass must
+                              find the served lane pending with no fill of its own
 ``turn_two_lanes``       O7   The starved ray's lane on another set waits behind a held
                               indirection line, which returns with the way of the held
                               set free before the ray issues again
 ``turn_overfill``        \-   Random phase. Up to 128 ray slots (every slot of the layout
                               build) step on one to four candidates, 80% of them on four
                               sets with three lines for every way, with fills of 40 to
-                              120 cycles, for 640,000 cycles. At least 1,000 turns must
-                              be taken in the layout build and 20 in the full build
+                              120 cycles, for 1,150,000 cycles in the layout build and
+                              640,000 in the full build. At least 2,000 turns must be
+                              taken in the layout build and 20 in the full build
 ``turn_prior_record``    \-   The starved ray's lane 1 merges on another ray's held fill
                               while lane 0 finds the file full, so it holds that record
                               when its turn lands. One MSHR then frees for the served
@@ -589,14 +601,39 @@ Case                     Row  Stimulus
                               6 (layout) new lines of that brick's set follow while the
                               held fill stays out for about 3,400 cycles. The served
                               lane's brick must be read exactly once in the turn
+``turn_hold_start``      D5   The starved ray blocks on the held set and takes the turn
+                              with that pass in flight, and is kept from issuing. A way
+                              given back there must then reach a second ray blocked on
+                              the set. The first group of the turn blocks again, a third
+                              ray blocks, and the next way given back must be the
+                              holder's
+``turn_same_line``       R3   The starved ray's lanes 0 and 2 are on one brick of the
+                              held set at cells four rows apart, and lane 1 on a brick of
+                              the set four above, whose fill is held until the served
+                              lane has allocated. When the served lane's 300-cycle fill
+                              returns, lane 0 and lane 1 hit and lane 2 must replay for a
+                              third sub-bank entry, while three rays block on the set.
+                              The brick must be read once. The case runs only where four
+                              is a multiple of the way count (the layout build). With
+                              eight ways the two rows fall on different sub-banks, so
+                              lane 2 never needs a third entry
 ======================== ==== ============================================================
 
-No case yet drives a way of the held set that stays pinned by another ray
-whose hitting lane is displaced by a forced fill beat in every group. Such a
-case must place a beat that has been blocked for two cycles in the bank-read
-cycle of that ray's pass, group after group, and the offsets that do this at
-the ports have not been found. Until then the bound of the held set's way
-wait is only checked by the watchdogs of the random cases.
+No case yet drives design review row R4 (section 11), a way of the held
+set pinned by another ray whose hit lane is displaced by a forced fill beat
+in every group. The case must keep one unrelated beat waiting for exactly
+one counted cycle behind a lane of a third ray and then offer it in the
+bank-read cycle of the pinning ray's pass, group after group. The ports
+show neither the bank stage of a pass nor the cycle in which a beat is
+offered to the banks, only that a beat can be written two cycles after it
+arrives, so the offsets must be found by trial at the ports, and that was
+not done. Until then the two-group limit on the pin is checked only by
+``make model`` and by the watchdogs of the random cases.
+
+Row R2 (section 11) is driven by ``turn_error_line`` for the hold only. In
+that sequence the holder's served lane is blocked on the held set at its
+error pass, so its full-file request is not set, and the end of the request
+one cycle after the error pass is not seen at the ports.
 
 3.6 Scene-change stress
 -----------------------
@@ -1093,34 +1130,55 @@ among them ``outside_grid``, ``set_thrash``, ``reserve_done``,
 ``retire_order``, ``commit_full`` and every seed of ``stress``.
 
 The priority turn cases were run by ``scripts/regress.py --unit bcache_turn``
-on seeds 1 to 3 in the full and the layout build, against the cache with
-the level request of the holder and the fill beat that never displaces the
-served lane. Every case passed on every seed of both builds. The following
-table gives the turns that each case took on seeds 1, 2 and 3.
+on seeds 1 to 3 in the full and the layout build, against the cache of this
+tree. Every case passed on every seed of both builds, and no assertion
+fired. The following table gives the turns that each case took on seeds 1,
+2 and 3.
 
 ======================== ====================== ======================
 Case                     Full                   Layout
 ======================== ====================== ======================
-``turn_full_file``       13, 10 and 8           6, 4 and 7
-``turn_in_flight``       12, 7 and 4            4, 7 and 3
-``turn_ind_evict``       4, 4 and 4             4, 4 and 4
-``turn_one_reservation`` 18, 19 and 16          12, 11 and 10
-``turn_ind_thrash``      9, 14 and 11           7, 7 and 10
-``turn_error_line``      4, 4 and 4             4, 4 and 4
+``turn_full_file``       13, 8 and 8            4, 4 and 7
+``turn_in_flight``       5, 4 and 4             6, 5 and 3
+``turn_ind_evict``       3, 4 and 4             4, 4 and 4
+``turn_one_reservation`` 23, 21 and 18          11, 12 and 11
+``turn_ind_thrash``      11, 8 and 17           11, 10 and 11
+``turn_error_line``      3, 3 and 3             3, 3 and 3
 ``turn_two_lanes``       1, 1 and 1             1, 1 and 1
-``turn_overfill``        1,147, 1,194 and 1,232 1,279, 1,280 and 1,313
+``turn_overfill``        1,263, 1,308 and 1,279 2,326, 2,289 and 2,280
 ``turn_prior_record``    1, 1 and 1             1, 1 and 1
+``turn_hold_start``      2, 2 and 2             2, 3 and 3
+``turn_same_line``       not run                4, 4 and 4
 ======================== ====================== ======================
 
-No case raised an assertion. The longest turn of any case and seed was
-3,779 cycles in the full build against T = 328,236 and 2,736 cycles in the
-layout build against T = 257,580 (fills up to 400 cycles). The longest wait
-of a ray was 8,999 cycles in the full build against W = 69,102,020 and
-17,230 cycles in the layout build against W = 13,255,172, both in
-``turn_overfill`` (fills up to 120 cycles). In ``turn_prior_record`` the
-served lane's brick was read once on every seed, with 26 (full) and 8
-(layout) brick fills in its set, so the line stayed resident for the
-served lane.
+The following table gives the bounds and the longest turn and wait of any
+case and seed. T and W are those of the bench at its own fill latency
+(400 cycles, and 120 in ``turn_overfill``).
+
+====== ============= ======= ============== ========== ===========
+Build  Longest turn  T       Longest wait   W          Latency
+====== ============= ======= ============== ========== ===========
+full   3,779         328,236 4,936          85,409,220 400
+full   1,815         282,476 9,129          73,511,620 120
+layout 2,740         257,580 4,391          17,520,132 400
+layout 2,011         199,532 17,166         13,572,868 120
+====== ============= ======= ============== ========== ===========
+
+In ``turn_prior_record`` the served lane's brick was read once on every seed,
+with 26 (full) and 8 (layout) brick fills in its set. In
+``turn_hold_start`` the second ray allocated in the held set before the
+holder's first group of the turn on every seed, and the holder took the
+next way given back there 37 cycles after it was given back. In
+``turn_error_line`` the second starved ray allocated in the held set
+between the error pass and the DONE write-back 1,500 cycles later on every
+seed. In ``turn_same_line`` lane 2 replayed behind lane 0 in one pass and
+the brick was read once on every layout seed.
+
+The overfill phase of the layout build took 42.7 CPU-seconds when run alone
+on seed 1 (``+progress=7``, 1,150,000 cycles, 2,302 turns), against 25.2
+for the same phase at 640,000 cycles (1,298 turns), run in the same way
+and at the same machine load. The whole bench took 45.6, 45.6 and 36.7 CPU-seconds on layout seeds
+1 to 3 and 63.8, 65.2 and 68.5 on full seeds 1 to 3.
 
 The top-level test ``cache_turns`` was run on seed 1 against the same
 cache, with the 1,536 rays of ``overfill.scene``. The following table
