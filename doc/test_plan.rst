@@ -1195,17 +1195,16 @@ In both builds every one of the 1,536 results matched the model and no
 assertion fired, and no turn or step came near T or W. The stripped build
 was not run.
 
-The cache unit bench ``dv/unit/bcache`` was run in the full build only, on
-the same tree. Seeds 1 and 2 stop on the assertion ``a_holder_out_of_mask``
-of ``chf_bcache_waiters`` (a holder both in the full-file mask and on its
-request) during the random traffic, at simulation times 183,765 and 9,675,
-and the runs are listed in ``dv/known_failures.list``. On seed 1 directed
-cases 0 to 4 and 6 had passed by then. On seed 3 the random traffic and
-every other directed case passed, but ``holder_leaves`` failed: its turn
-ended in exactly the cycle in which the FINISH pass reached the line
-allocation stage, yet the four claimers that allocated in the four cycles
-before it took ways of the held set, and rays of the case were still
-unfinished at cycle 40,000. The layout build of the bench was not run.
+The cache unit bench ``dv/unit/bcache`` was run by ``scripts/regress.py
+--unit bcache`` on seeds 1 to 3 in the full and the layout build, on the
+same tree. Every seed of both builds passed, the random traffic and every
+directed case included, and no assertion fired. In ``holder_leaves`` the
+holder issued its first group of the turn in bench cycle 1,610, its FINISH
+pass in 4,020 and the turn ended in 4,023 on every seed, and no claimer
+took a way of the held set before the turn end. The case was done by
+cycles 5,944, 5,675 and 5,542 in the full build and 5,949, 5,781 and 6,114
+in the layout build. The earlier time-out at cycle 40,000 came from the
+bench, whose end test waited for ray 0, which the case never admits.
 
 10 Formal proofs
 ================
