@@ -1153,15 +1153,17 @@ Case                     Full                   Layout
 
 The following table gives the bounds and the longest turn and wait of any
 case and seed. T and W are those of the bench at its own fill latency
-(400 cycles, and 120 in ``turn_overfill``).
+(400 cycles, and 120 in ``turn_overfill``), with the MSHR wait Ra of design
+review row V1. The longest turns and waits were measured with the bounds of
+the Ra before V1, which were lower, so the runs also meet the new bounds.
 
 ====== ============= ======= ============== ========== ===========
 Build  Longest turn  T       Longest wait   W          Latency
 ====== ============= ======= ============== ========== ===========
-full   3,779         328,236 4,936          85,409,220 400
-full   1,815         282,476 9,129          73,511,620 120
-layout 2,740         257,580 4,391          17,520,132 400
-layout 2,011         199,532 17,166         13,572,868 120
+full   3,779         356,956 4,936          92,876,420 400
+full   1,815         311,196 9,129          80,978,820 120
+layout 2,740         270,940 4,391          18,428,612 400
+layout 2,011         212,892 17,166         14,481,348 120
 ====== ============= ======= ============== ========== ===========
 
 In ``turn_prior_record`` the served lane's brick was read once on every seed,

@@ -205,7 +205,7 @@ module bcache_progress
     fill = 4 + 2 * latency + BANK_BEAT_CYCLES;
     error_free = 2 * loop + ready_wait + (RAYS - 1) + latency + 2;
     unpin = 2 * woken_pass > error_free ? 2 * woken_pass : error_free;
-    mshr_wait = fill + unpin + 2 + woken_pass;
+    mshr_wait = fill + unpin + 2 + 2 * woken_pass;
     way_wait = fill + unpin + woken_pass;
     own_fill = fill + woken_pass;
     round = 2 * mshr_wait + way_wait + own_fill;
