@@ -322,6 +322,9 @@ module fv_waiters
       assume (u_waiters.u_records.group_q.valid == (brick_pass_i && !brick_first_i));
       assume (!u_waiters.u_records.group_q.valid || (ray_i[BRICK] == u_waiters.u_records.group_q.ray && brick_last_i));
       assume (!reserve_i || pick_valid);
+      // A ray with a reservation always has an MSHR to allocate, so it
+      // never meets the full file
+      for (int c = 0; c < 2; c++) assume (!(join_i[c] && reserved_q[ray_i[c]]));
       assume (!finish_i || issue_i);
       assume (!step_i || (issue_i && !finish_i));
       assume (!brick_decided_i || brick_pass_i);
@@ -430,6 +433,12 @@ module fv_waiters
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (u_waiters.waiter_joined_q & started_q & ~live_other) == '0);
 
+  // Until its group reaches the brick stage, a ray owes its wait to the
+  // indirection cache
+  l_joined_started_ind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_waiters.waiter_joined_q & started_q & ~ind_waited_q) == '0);
+
   // An indirection record is taken after the issue of the ray's group, so
   // one that names a filled MSHR has woken its ray since. The record that
   // the first pass of a group took names a live MSHR at the second pass.
@@ -463,9 +472,19 @@ module fv_waiters
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (ind_pin & ~u_waiters.waiter_woken_q) == '0);
 
+  // A record that the deciding pass keeps for its group can name a filled
+  // MSHR, because the served lane's own fill has arrived
+  logic group_decided_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) group_decided_q <= 1'b0;
+    else group_decided_q <= u_waiters.u_records.decide_keep;
+  end
+
   l_group_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(u_waiters.u_records.group_q.valid && u_waiters.u_records.group_q.own) || live_brick[u_waiters.u_records.group_q.ray]);
+      !(u_waiters.u_records.group_q.valid && u_waiters.u_records.group_q.own) ||
+      live_brick[u_waiters.u_records.group_q.ray] || group_decided_q);
 
   // A pass in the cache belongs to a ray in flight
   logic tail_lost;
@@ -479,6 +498,14 @@ module fv_waiters
 
   l_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tail_lost);
+
+  // A ray with a reservation is neither in the full-file mask nor on the
+  // holder's request
+  l_full_unreserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (u_waiters.full_q & reserved_q) == '0 &&
+      !(u_waiters.u_turn.holder_valid_q && u_waiters.u_turn.full_wait_q &&
+        reserved_q[u_waiters.u_turn.holder_q]));
 
   // Kept records belong to a running turn
   l_kept_turn :
