@@ -1181,8 +1181,11 @@ help k-induction close.
 ------------
 
 The following table lists the proofs. Times are the wall-clock seconds of
-each job and, in parentheses, its processor seconds, measured by ``make
-formal FORMAL_JOBS=3`` on a shared machine at a load average of about 20.
+each job and, in parentheses, its processor seconds. The rows of the brick
+cache were measured on this tree with each job run alone by the commands of
+``scripts/formal.sh``, on a shared machine at a load average of about 14.
+The other rows come from the last complete ``make formal FORMAL_JOBS=3`` at
+a load average of about 20 and were not run again on this tree.
 
 ======================================== ============================= =========== ================= ====== ========
 Property                                 Cluster (job)                 Engine      Depth             Result Time
@@ -1238,48 +1241,93 @@ t written back is never below the        chf_cone, arithmetic cut      smtbmc   
 step's t (``f_t_never_decreases`` and    (``cone_t``)                  yices       from reset
 the stage checks ``f_middle_t`` to
 ``f_last_t``)
-An MSHR is granted only when free or to  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass   4 (1)
+An MSHR is granted only when free or to  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass   3 (1)
 the ray that reserved it, a reserved                                   yices       full proof
 MSHR holds nothing, one reservation per
-ray, one MSHR per key
+ray, one MSHR per key, and the
+reservation report names exactly the
+rays that hold one
 (``f_grant_exclusive``,
 ``f_reserved_unheld``,
 ``f_one_reservation_per_ray``,
-``f_one_mshr_per_key``)
-A cache way of a set is held by at most  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass
-one fill or pinned line, and a set held                                yices       full proof
-for its way owner is allocated in by no
-other ray (``f_way_exclusive``,
-``f_owner_set``)
-Nothing is lost from a wait record: a    chf_bcache_waiters            smtbmc      k-induction, 10,  pass   124 (119)
-ray that took a record or joined the     (``waiters``)                 bitwuzla    full proof
-full-file or way mask keeps a record or
-a mask bit until it is woken, freed or
-reissued (``f_waiter_kept``)
+``f_one_mshr_per_key``,
+``f_check_reserved``)
+A cache way is held by at most one fill  chf_bcache_mshr (``mshr``)    smtbmc      k-induction, 10,  pass
+or pinned line (``f_way_exclusive``),                                  yices       full proof
+and no ray but the holder is granted an
+MSHR in the held set (``f_held_set``)
+Nothing is lost from a wait record: a    chf_bcache_waiters            smtbmc      k-induction, 10,  pass   185 (228)
+ray that took a record, joined the       (``waiters``)                 bitwuzla    full proof
+full-file or way mask or waits on the
+holder's request keeps one of them until
+it is woken, freed or reissued
+(``f_waiter_kept``)
 Every ray whose record names an MSHR     chf_bcache_waiters            smtbmc      k-induction, 10,  pass
 that fills or is poisoned, and every     (``waiters``)                 bitwuzla    full proof
 indirection record at a poison of the
 indirection cache, is woken in the next
-cycle (``f_wake_bound``)
-Each MSHR's count equals the number of   chf_bcache_waiters            smtbmc      k-induction, 10,  pass
-records that name it                     (``waiters``)                 bitwuzla    full proof
-(``f_count_exact``)
-A way given back wakes the parked way    chf_bcache_waiters            smtbmc      k-induction, 10,  pass
-owner in the next cycle, or the whole    (``waiters``)                 bitwuzla    full proof
-way mask while there is no owner, and
-wakes no other ray of the way mask
-while an owner holds a set
-(``f_owner_woken``, ``f_owner_alone``)
+cycle (``f_wake_bound``), and a way
+given back or a hold that ends wakes the
+whole way mask (``f_way_woken``)
+A reservation is offered only to a ray   chf_bcache_waiters            smtbmc      k-induction, 10,  pass
+without one, a pick made for the holder  (``waiters``)                 bitwuzla    full proof
+names the holder, and every slot number
+of the two units lies within the build
+(``f_one_reservation``,
+``f_holder_first``, ``f_slot_range``)
+A starved ray takes the turn after at    chf_bcache_turn               smtbmc      k-induction, 10,  pass
+most ``RAYS`` turns of other rays        (``waiters``)                 bitwuzla    full proof
+(``f_turn_bound``), the pointer and each
+fresh pick lie no further round than
+that (``f_turn_pointer``), and the
+holder is starved, with the hold and the
+request only inside a turn
+(``f_holder_starved``)
+Only the served lane waits in a turn     chf_bcache_turn               smtbmc      k-induction, 10,  pass
+group, as lane 0 of its issue and of its (``waiters``)                 bitwuzla    full proof
+first brick pass, so the holder's two
+records and its reservation serve one
+lane (``f_served_lane``)
+The holder is not offered an MSHR while  chf_bcache_turn               smtbmc      k-induction, 10,  pass
+it holds a reservation                   (``waiters``)                 bitwuzla    full proof
+(``f_holder_one_reservation``)
+The holder's full-file request starts    chf_bcache_turn               smtbmc      k-induction, 10,  pass
+only at a join of the holder or a take   (``waiters``)                 bitwuzla    full proof
+and clears in the cycle after its grant,
+the decision, a release or an error
+finish (``f_request_start``,
+``f_request_end``), and an error finish
+of the holder ends the hold in the next
+cycle (``f_hold_error_end``)
+Each MSHR's count equals the number of   chf_bcache_records            smtbmc      k-induction, 10,  pass
+records that name it (``f_count_exact``) (``waiters``)                 bitwuzla    full proof
+A kept record names a record of the      chf_bcache_records            smtbmc      k-induction, 10,  pass
+holder and is never ended by a pass      (``waiters``)                 bitwuzla    full proof
+group of the holder (``f_kept_held``,
+``f_kept_stays``), a wait of the served
+lane leaves the holder a kept brick
+record (``f_served_wait_kept``), and the
+deciding pass turns that record into a
+record of its own group
+(``f_decided_record_stays``)
+A brick record is kept through one group chf_bcache_records            smtbmc      k-induction, 10,  pass
+in which a lane that hit replays, and    (``waiters``)                 bitwuzla    full proof
+ends at the last pass of the next group
+(``f_replay_once``)
 ======================================== ============================= =========== ================= ====== ========
 
-The processor times add up to about six and a half minutes. A complete
-``make formal FORMAL_JOBS=3`` took 204 s of wall-clock time, within the
-target of about eight minutes on four cores. The t property of the cone is
-bounded because k-induction through the 46-cycle pipeline, whose longest side-band
+The waiters job now also holds the turn and the wait records
+(``chf_bcache_turn`` and ``chf_bcache_records`` sit inside
+``chf_bcache_waiters``), and it takes the most processor time of the jobs.
+Both cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2 cover
+statements within 3 steps in 2 s (1), and ``waiters_cover`` (depth 24,
+bitwuzla) reaches its 11 within 13 steps in 141 s (117). A complete ``make
+formal`` was not run on this tree. The t property of the cone is bounded
+because k-induction through the 46-cycle pipeline, whose longest side-band
 delay sits on a RAM, did not finish within ten minutes. The depth of 64
-cycles covers the reset and a full pass of the pipeline with a new record
-in every cycle. The waiters job runs on bitwuzla because yices took more
-than five minutes for step 7 of the base case.
+cycles covers the reset and a full pass of the pipeline with a new record in
+every cycle. The waiters job runs on bitwuzla because yices took more than
+five minutes for step 7 of the base case.
 
 10.3 Assumptions
 ----------------
@@ -1314,8 +1362,8 @@ mshr        A request that found a way names a key that no active MSHR of its
             kind holds and a way that the held mask of its set shows free.
             Fill ends name live MSHRs of their kind and never a poisoned one
             with data, and a reservation goes to a ray without one while a
-            full-file waiter exists and an MSHR is open. The way owner and
-            its set are free.
+            full-file waiter exists and an MSHR is open. The hold (its ray,
+            kind and set) and the turn inputs are free in every cycle.
 waiters     MSHRs are allocated when idle, at most one per cycle, then filled
             and released, or poisoned and drained, and take the kind of the
             cache that allocated them. Merges target live MSHRs of their own
@@ -1325,7 +1373,13 @@ waiters     MSHRs are allocated when idle, at most one per cycle, then filled
             brick stage, a pass group is one pass or two in consecutive
             cycles of one ray, and a group reaches the brick stage only after
             its issue at the indirection stage. A way is given back at every
-            poison and release. A reservation follows a valid pick.
+            poison and release. A reservation follows a valid pick, and a ray
+            that holds one never joins the full file. The MSHR file never
+            allocates in the held set for another ray. The served lane is
+            decided only at a pass that waits nowhere, after no wait in the
+            indirection cache of its group, and not while a kept record names
+            an MSHR whose fill is still due. Steps end and slots are freed
+            only with no pass group of the ray in flight.
 =========== ===================================================================
 
 10.4 Limits
@@ -1338,8 +1392,10 @@ claim across steps also needs the cone RAM and the t RAM to return what was
 last written for the slot, which the simulation checks of chf_rayq_sched
 cover. The admission epoch of a pass is proved through the flop model of the
 static RAM, so the macro mapping of the full build relies on the RAM
-wrapper's own tests. No cover trace shows that every assumption leaves the
-properties reachable. The reach of one property was checked by hand:
+wrapper's own tests. The cover jobs ``mshr_cover`` and ``waiters_cover``
+show that the assumptions of those two harnesses can be met, because every
+cover statement of their clusters is reached. The other harnesses have no
+cover job. The reach of one property was checked by hand:
 ``f_way_exclusive`` fails within four cycles once the way assumption of the
 indirection request is removed.
 
@@ -1347,16 +1403,33 @@ indirection request is removed.
 ray was already woken since the group's issue, because that wake-up is held
 in the ray's flag in chf_rayq_sched (``f_wake_held``) and the ray returns
 ready. The claim across the two units rests on that pairing and is not
-proved as one cluster. The way-owner proofs show the wake-up of the owner
-and that only one ray owns at a time, and the bounded wait of a way-mask ray
-(one turn of every other ray slot) is not proved.
+proved as one cluster. In the same way, ``f_held_set`` proves in the MSHR
+file that no other ray allocates in the held set, and the waiters harness
+assumes it.
 
-In simulation the properties were run on this tree by the unit tests of
-chf_rayq (full and formal builds) and chf_bcache (full and layout builds),
-seeds 1 to 3 each, which pass, and by the top-level test ``stress`` with
-seed 1 on the full and the stripped build, which passes on both with no
-assertion firing. The unit tests of chf_epoch, chf_fold and chf_cone, whose
-properties did not change, were not run again on this tree.
+The turn proofs bound the number of turns that a starved ray sees before it
+takes the turn, not the cycles. The cycle bound W of the interface
+specification (section 5.4) also needs every turn to end, which rests on the
+served lane being decided within a bounded number of passes after its fills.
+That is not proved, because the decision comes from the tag compare outside
+the cluster and the harness leaves it free within the assumptions above. The
+proofs show only that the records which keep the served lane's lines stay
+until the decision (``f_kept_stays``, ``f_served_wait_kept``) and that its
+fill wakes the holder in the next cycle (``f_wake_bound``).
+
+The ``a_*`` checks of the cache units are compiled out of the formal read and
+run in simulation only. Among them, ``a_holder_out_of_mask`` (the holder is
+never in the full-file mask while it waits on its request) and the checks of
+the records (``a_second_pass_follows``, ``a_write_not_dropped`` and the others
+of ``chf_bcache_records``) have no formal counterpart.
+
+In simulation the cache properties were run on this tree by the unit test
+of the turn (``dv/unit/bcache_turn``, full and layout builds, seeds 1 to 3),
+which passes with no assertion firing. The unit test of chf_bcache
+(``dv/unit/bcache``, full and layout builds, seeds 1 to 3) runs its random
+traffic to the end with no assertion firing and fails only in its directed
+case ``holder_leaves``, as listed in section 9. The unit tests of chf_rayq,
+chf_epoch, chf_fold and chf_cone were not run again on this tree.
 
 11 Coverage
 ===========
