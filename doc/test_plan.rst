@@ -1321,8 +1321,11 @@ The waiters job now also holds the turn and the wait records
 ``chf_bcache_waiters``), and it takes the most processor time of the jobs.
 Both cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2 cover
 statements within 3 steps in 2 s (1), and ``waiters_cover`` (depth 24,
-bitwuzla) reaches its 11 within 13 steps in 141 s (117). A complete ``make
-formal`` was not run on this tree. The t property of the cone is bounded
+bitwuzla) reaches its 14 within 13 steps in 125 s (123). Among them,
+``c_served_wait``, ``c_decide_keep`` and ``c_hold_error_end`` reach the
+cases that ``f_served_wait_kept``, ``f_decided_record_stays`` and
+``f_hold_error_end`` constrain. A complete ``make formal`` was not run on
+this tree. The t property of the cone is bounded
 because k-induction through the 46-cycle pipeline, whose longest side-band
 delay sits on a RAM, did not finish within ten minutes. The depth of 64
 cycles covers the reset and a full pass of the pipeline with a new record in

@@ -523,6 +523,12 @@ module chf_bcache_records
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(decide_keep_q && !(held_q[BRICK][decide_ray_q] && !kept_q[BRICK])));
 
+  c_served_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) served_wait_q);
+
+  c_decide_keep :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) decide_keep_q);
+
   c_replay_once :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       brick_pass && brick_last_i && replay_hit && replay_once && release_old[BRICK]);

@@ -506,6 +506,9 @@ module chf_bcache_turn
   c_served_done :
   cover property (@(posedge clk_i) disable iff (!rst_ni) served_done_o && hold_valid_q);
 
+  c_hold_error_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) holder_done && hold_valid_q);
+
 `ifndef CHF_FORMAL
   a_request_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
