@@ -1421,10 +1421,20 @@ until the decision (``f_kept_stays``, ``f_served_wait_kept``) and that its
 fill wakes the holder in the next cycle (``f_wake_bound``).
 
 The ``a_*`` checks of the cache units are compiled out of the formal read and
-run in simulation only. Among them, ``a_holder_out_of_mask`` (the holder is
-never in the full-file mask while it waits on its request) and the checks of
-the records (``a_second_pass_follows``, ``a_write_not_dropped`` and the others
-of ``chf_bcache_records``) have no formal counterpart.
+run in simulation only. Among them, the following have no formal
+counterpart:
+
+* ``a_served_pinned_decided`` (chf_bcache), a served lane that finds its
+  pinned line is decided at that pass, which is the step of the bound that
+  the proofs above leave open;
+* ``a_served_beat_unforced`` (chf_bcache), no fill beat is forced in the
+  bank read cycle of the served lane;
+* ``a_holder_request_served`` (chf_bcache), a free MSHR is reserved for the
+  holder's request in the same cycle;
+* ``a_holder_out_of_mask`` (chf_bcache_waiters), the holder is never in the
+  full-file mask while it waits on its request;
+* the record checks of chf_bcache_records (``a_second_pass_follows``,
+  ``a_write_not_dropped`` and the others).
 
 In simulation the cache properties were run on this tree by the unit test
 of the turn (``dv/unit/bcache_turn``, full and layout builds, seeds 1 to 3),
