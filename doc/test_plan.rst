@@ -1160,6 +1160,8 @@ inputs within what the specification and the neighbouring units guarantee.
 ``scripts/formal.sh`` runs every ``formal/*.sby`` job, ``FORMAL_JOBS`` at a
 time (four unless set), and fails unless each one ends with the status PASS,
 so an undecided proof, a counterexample or a missing tool fails the target.
+Jobs named on its command line (for example ``scripts/formal.sh waiters
+waiters_cover``) run alone, under the same rule.
 
 10.1 Properties in the RTL
 --------------------------

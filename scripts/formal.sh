@@ -15,7 +15,18 @@ if ! command -v sby > /dev/null; then
   exit 1
 fi
 
-mapfile -t proofs < <(cd formal && ls ./*.sby | sed 's|^\./||; s|\.sby$||')
+# Jobs named on the command line run alone, every job otherwise
+if (($# > 0)); then
+  proofs=("$@")
+  for name in "${proofs[@]}"; do
+    if [[ ! -f formal/${name}.sby ]]; then
+      echo "formal: formal/${name}.sby is missing" >&2
+      exit 1
+    fi
+  done
+else
+  mapfile -t proofs < <(cd formal && ls ./*.sby | sed 's|^\./||; s|\.sby$||')
+fi
 if ((${#proofs[@]} == 0)); then
   echo "formal: no sby file in formal/" >&2
   exit 1
