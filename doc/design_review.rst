@@ -541,8 +541,10 @@ review left.
        meet 2.5 ns with +958 ps on that path, but the path through the
        MSHR file into the other units is timed only by ``make synth``
      - Low
-     - None in this release
-     - Known issue
+     - The priority turn replaced the way owner, and the hold that
+       ``chf_bcache_turn`` gives the MSHR file is a register
+       (``hold_valid_q``)
+     - Reading of ``chf_bcache_turn``
    * - E2
      - The waiters proof leaves the hold outputs unconnected and drives the
        blocks freely, so the C2 class of hang is covered in simulation
@@ -1052,8 +1054,8 @@ The following table gives the findings.
      - Only a block in a pass group of the turn sets the hold. The new
        holder is woken from the way mask, and its first group sets the hold
        if it blocks again, which term C already counts
-     - Not covered. ``holder_leaves`` drives the case and still expects the
-       hold from the block before the turn
+     - ``dv/unit/bcache_turn`` (``turn_hold_start``), ``dv/unit/bcache``
+       (``holder_leaves``)
    * - R1
      - The holder's lane 0 finds the file full in group G0 while lane 1
        merges into live brick MSHR m0, so the ray's record names m0. The
@@ -1077,8 +1079,9 @@ The following table gives the findings.
      - Low
      - The request and the hold also end in the cycle in which the holder
        leaves the masks after a lane error, as the design already does
-     - Not covered. ``turn_error_line`` drives the case but checks only the
-       turn end at the DONE write-back
+     - ``dv/unit/bcache_turn`` (``turn_error_line``) for the end of the
+       hold. The end of the request is not covered, because the served lane
+       of the case blocks on the held set and sets no request
    * - R3
      - The holder's lanes 0 and 2 hit one brick line. Lane 0 decides the
        served lane in pass 1, lane 2 needs a third sub-bank entry and
@@ -1088,7 +1091,9 @@ The following table gives the findings.
      - Low
      - At the decision the kept records become ordinary records of the
        deciding group and end by section 7.3 of the design document
-     - Not covered
+     - ``dv/unit/bcache_turn`` (``turn_same_line``, layout build only,
+       because with eight ways two rows of one brick never need a third
+       entry of one sub-bank)
    * - R4
      - The holder's served lane blocks on held set X, whose way w holds
        line L of filled MSHR m, pinned by ray Q. Q's lane hits L and is

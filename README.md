@@ -265,27 +265,30 @@ Each line is a missed target, a check not yet run, or a known weakness.
   break it (rays with TMAX 0xFFFFFFFF, and margins below the blend depth
   plus threshold under the default blend radius of 0.25). `blend_fillet`
   breaks it on purpose.
-- A way owner whose pass group finds the MSHR file full keeps its turn and
-  is reserved the next freed MSHR ahead of the other full-file waiters
-  (design review, C4 and G1). The waiters proof shows, by k-induction, that
-  a ray in the way mask sees at most as many turns of other rays as there
-  are ray slots, with the hold outputs connected (E2). `dv/unit/owner`
-  (cases 9 and 10) drives the swap and the indirection allocation at the
-  waiter ports. A turn still ends on a group whose lane of the owned set
-  replays behind a lane that allocated for another line, so a way waiter
-  can lose one turn per other candidate of its step (G2, O7), and the
-  owner's indirection line is not pinned while it waits, so its
-  reservation can be spent there repeatedly (O2). Two reservations can be
-  granted to one ray (O1, asserted in chf_bcache_mshr but not reached by a
-  directed case). An owner finished by an error line leaves the masks at
-  its output stage (O3, `dv/unit/owner` case 11), but an MSHR reserved for
-  it between its bank and output stages, and the full-file bit of any other
-  waiter finished by an error, stay until the slot is freed. The Murphi
-  message model has one set (G3).
-- The set hold (`hold_valid_o` of chf_bcache_waiters) is combinational from
-  the slot-free input and the brick-stage compare into the MSHR grant path
-  (design review, E1). The waiters alone meet 2.5 ns with +958 ps on that
-  path, and the whole path is timed only by `make synth`.
+- The priority turn of chf_bcache bounds the wait of every starved ray by W
+  (interface specification, section 5.4), and the bound is proved only in
+  part. `make formal` proves by k-induction that a starved ray takes the
+  turn within as many turns as there are ray slots, that the holder has at
+  most one reservation, that no other ray allocates in the held set and
+  that the holder's records and reservation serve one lane. That every turn
+  ends, and with it the bound in cycles, and that the served lane is
+  decided within a bounded number of passes after its fills are checked
+  only in simulation, the second by the assertion `a_served_pinned_decided`,
+  because the decision comes from the tag compare outside the proved
+  cluster. The holder checks of the RTL (`a_holder_out_of_mask`,
+  `a_served_beat_unforced` and the record checks) also run in simulation
+  only. W is 84,306,820 cycles in the full build and 15,382,212 in the
+  layout build, longer than any run, so the wait watchdogs cannot fire. The
+  longest turn seen by the cache bench is 3,779 cycles against T of
+  356,956 at its 400-cycle fills.
+- No simulation drives design review row R4 (a line pinned through one
+  replay group after another, which needs a fill beat forced in another
+  ray's bank-read cycle in every group, a timing that the cache ports do not
+  show), V1 (every MSHR reserved for other rays at the holder's request) or
+  O6 (every slot starved at once). R2 is checked for the end of the hold
+  but not of the full-file request, and R3 on the layout build only,
+  because with eight ways a third entry of one sub-bank cannot occur for
+  two rows of one brick. `make model` covers R1 and R4.
 - A lane that will replay for a third sub-bank entry still holds off a fill
   beat on its sub-bank, which costs fill latency (design review, B1).
 - The brick grid of `proto_c1` to `proto_c5`, `reserve_done` and
