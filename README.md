@@ -185,21 +185,16 @@ router writes its first DRC report only after its fifth pass, so the types,
 layers and places of the violations are not yet known.
 
 chf_regs (8,023 cells, 4,102.9 µm² after synthesis) was the first module
-run with the present set-up. Its die is 113.1 µm at 35.2% utilization,
-with 8,128 pin slots. Global routing had no overflow (M2 21.5%, M3 22.4%,
-M4 9.7% used), and worst setup slack after global routing was +915.1 ps
-with no hold violation at the slow corner. The first detailed routing pass
-took 27.5 minutes (46.8 CPU-minutes, 5.8 GB peak) and left 3,916
-violations, most of them on M2 (1,098 end-of-line keep-out, 386 recheck,
-278 shorts, 203 end-of-line spacing), then M3 (235 recheck, 215 shorts,
-156 keep-out, 125 spacing) and M4 (579 recheck, 209 keep-out, 119 shorts),
-with 60 cut spacing violations on V3. M5 to M7 hold 40. The run was stopped 5 minutes into the second pass, with 3,233
-violations left, to keep the machine free for CI, so it is no attempt,
-and because the router writes its DRC report only from the fifth pass,
-whether the violations sit at the pins, the die edge or in the core is
-not known. Most of them are on M2 and M3, where the cells' pins are
-reached, and M4 carries both the left and right pins and core routing. No module has completed detailed routing with
-the present set-up.
+run with the present set-up, and it is clean at both corners. Its die is
+113.1 µm at 35.2% utilization, with 8,128 pin slots, and global routing had
+no overflow (M2 21.5%, M3 22.4%, M4 9.7% used). The first detailed routing
+pass left 3,916 violations, most of them on M2 and M3 (end-of-line keep-out,
+recheck and shorts where the cells' pins are reached) and 579 recheck on
+M4. The next passes left 322, 247, 5 and 0, so the violations were the
+ordinary work of the router and not a fault of the floorplan or the pins.
+Detailed routing took 59 minutes of wall time over five passes, at a peak
+of 5.5 GB, and the whole run from global routing took 64.5 minutes and
+6.4 GB (`make pnr UNIT=chf_regs`, with three threads on a loaded machine).
 
 The following table gives the cells, area and worst setup slack of every
 unit after synthesis with the hierarchy kept, at 2.5 ns and the slow corner,
@@ -233,6 +228,7 @@ pnr-report`. Each unit port has a 500 ps delay.
 | chf_box_floor | chf_box | 3,660 | 492.0 µm² | +1,438.4 ps | +68.4 ps | +1,761.3 ps | +30.7 ps | 0 | 0 |
 | chf_rayq_jobs | chf_rayq | 6,683 | 934.1 µm² | +806.6 ps | +85.1 ps | +1,187.0 ps | +37.6 ps | 0 | 0 |
 | chf_epoch | chf_epoch | 9,815 | 3,084.2 µm² | +835.1 ps | +65.6 ps | +1,200.1 ps | +24.4 ps | 0 | 0 |
+| chf_regs | chf_regs | 10,153 | 4,359.5 µm² | +955.8 ps | +62.9 ps | +1,501.4 ps | +19.2 ps | 0 | 0 |
 
 Every other module is a known issue.
 
@@ -318,10 +314,11 @@ Each line is a missed target, a check not yet run, or a known weakness.
   on seed 1 or the seed of `tests.list`. `make lint` and `make elab` are
   clean, and `make formal`, `make coverage`, `make mutants` and `make perf`
   were not run.
-- `make pnr` has completed for four of the 25 modules of the layout
+- `make pnr` has completed for five of the 25 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
-  negative slack at either corner, all with the earlier pin set-up. The
-  others are misses or were not run:
+  negative slack at either corner, chf_regs with the present pin set-up and
+  the other four with the earlier one. The others are misses or were not
+  run:
   - chf_mem missed after two attempts. With the earlier floorplan (fixed
     density 0.55, pins six tracks apart) it reached 14.5 GB in its first
     detailed routing pass and was stopped. With the present floorplan it
@@ -336,11 +333,6 @@ Each line is a missed target, a check not yet run, or a known weakness.
   - chf_box_fifo (chf_box_pass_fifo) was stopped in its first attempt with
     3,334 violations at 8.8 GB, 40 minutes into its first detailed routing
     pass.
-  - chf_regs was killed by the kernel for memory that other runs held, at
-    5.8 GB in its first detailed routing pass with 2,588 violations. With
-    the present set-up its first detailed routing pass left 3,916
-    violations, and the run was stopped in the second pass to free the
-    machine for CI (layout section above). Neither is an attempt.
   - chf_fold failed detailed routing twice with the 1,350 port bits it had
     before the parameter views (about 2,400 violations after more than two
     hours) and was not run again after its port count fell to 670.
@@ -358,9 +350,10 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - No release is made. A release needs every module of the layout list
   through `make pnr`, a top-level test passed on the synthesized netlist,
   every unit positive in `make synth`, and no hang in the known issues.
-  Only the third holds (+94.1 ps worst): the layout misses are listed
-  below, no netlist test has passed, and a way waiter's turn can still be
-  lost without a bound (O2 and O7 above).
+  None is known to hold on the present tree. `make synth` gave every unit
+  positive (+94.1 ps worst) on the tree before the priority turn, which
+  changed chf_bcache, and has not run since. The layout misses are listed
+  above and no netlist test has passed.
 - No top-level test has passed on the synthesized netlist. `make
   netlist-check` builds its test as one Verilator library for each module
   that chf_top places (19 blocks, because synthesis dissolves the modules of
