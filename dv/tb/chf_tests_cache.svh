@@ -146,7 +146,7 @@ class chf_cache_turn_test extends chf_scene_test;
     bounds(turn_bound, wait_bound);
 
     // Two ways a set make the turn common, eight make it rare
-    if (min_turns < 0) min_turns = env.config_word[8:0] <= 64 ? 1000 : 1;
+    if (min_turns < 0) min_turns = env.config_word[8:0] <= 64 ? 2000 : 1;
 
     // One commit adds W1 to the wait, which W covers many times over here
     tb_metric("longest_turn", real'(chf_turn_log::turn_so_far()));
