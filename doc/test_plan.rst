@@ -1123,20 +1123,24 @@ served lane's brick was read once on every seed, with 26 (full) and 8
 (layout) brick fills in its set, so the line stayed resident for the
 served lane.
 
-The top-level test ``cache_turns`` was run on seed 1 against the same
-cache, with the 1,536 rays of ``overfill.scene``. The following table
-gives its figures.
+The top-level test ``cache_turns`` was run on seed 1 in the three builds
+by ``scripts/regress.py`` with the plusargs of ``tests.list``, against the
+cache with the priority turn, on the 2,816 rays of ``overfill.scene``. The
+following table gives its figures. CPU is the run's own process time.
 
-====== ======= ===== ============ ============ ======
-Build  Cycles  Turns Longest turn Longest step Result
-====== ======= ===== ============ ============ ======
-full   175,696 521   1,161        11,373       pass
-layout 872,210 1,192 2,802        28,276       pass
-====== ======= ===== ============ ============ ======
+======== ========= ===== ============ ============ ===== ======
+Build    Cycles    Turns Longest turn Longest step CPU s Result
+======== ========= ===== ============ ============ ===== ======
+full     305,495   918   1,704        8,797        44.0  pass
+stripped 303,629   914   1,735        11,547       47.4  pass
+layout   1,562,002 2,170 2,709        35,674       154.9 pass
+======== ========= ===== ============ ============ ===== ======
 
-In both builds every one of the 1,536 results matched the model and no
-assertion fired, and no turn or step came near T or W. The stripped build
-was not run.
+In every build each of the 2,816 results matched the model, no assertion
+fired, and no turn or step came near T or W. The layout run took 130.4
+CPU-seconds on a less loaded host. With the earlier 1,536 rays of the case
+the layout build took 1,219 turns in 864,020 cycles, below the minimum of
+2,000, so the case was baked again with ``--rays 2816``.
 
 The cache unit bench ``dv/unit/bcache`` was run in the full build only, on
 the same tree. Seeds 1 and 2 stop on the assertion ``a_holder_out_of_mask``
