@@ -828,10 +828,11 @@ HITS over LOOKUPS beside it as the served rate.
 
 ``make perf BUILD=layout`` runs the same list on the layout build, whose
 CONFIG reads 0x07204840 (64 ray slots, four sampler lanes, two cache ways,
-16 MSHRs, four epoch slots). The harness takes the build from CONFIG, and no
-entry of the list depends on the slot count, so the list needs no entry of
-its own. The occupancy check of section 5 requires at least 63 rays in flight
-on average there.
+16 MSHRs, four epoch slots). The harness takes the build from CONFIG, so
+the list has no entry of its own. The occupancy check of section 5 requires
+at least 63 rays in flight on average there. The stimulus of
+``commit_many_jobs`` and ``commit_many_jobs_abort`` needs more open jobs
+than the layout build fetches, so both fail there (section 9).
 
 The lattice scene of ``perf`` and ``commit_perf`` has 24 bricks and fits the
 16 KB cache, so these tests measure the step rate of 64 rays in flight at the
@@ -1015,15 +1016,19 @@ reading below.
 ========
 
 Every test of ``tests.list`` was run by ``make test`` against the current
-top level of the full and the stripped build, and every one passes. The
-following table gives the measurements of ``perf`` and ``commit_perf`` on
-the full and the layout build, taken by ``make perf`` and
-``make perf BUILD=layout`` with the seeds of ``perf.list``.
+top level of the full and the stripped build, and every one passes. On the
+tree with the priority turn, ``random``, ``stress``, every ``scene`` line,
+the ``proto_*`` tests and ``cache_turns`` were run again on their seeds in
+the full build, and ``stress``, the ``scene`` lines, ``proto_*`` and
+``cache_turns`` in the stripped build, and every run passed. The following
+table gives the measurements of ``perf`` and ``commit_perf`` on that tree,
+taken by ``make perf`` and ``make perf BUILD=layout`` with the seeds of
+``perf.list``.
 
 =========================== =========== ===========
 Metric                      Full        Layout
 =========================== =========== ===========
-steps_per_cycle             1.00        0.595
+steps_per_cycle             0.933       0.584
 passes_per_step             1.00        1.00
 hit_rate                    1.00        1.00
 steps_per_ray               30.4        29.6
@@ -1031,44 +1036,60 @@ rays_in_flight              256         64
 slots_occupied_mean         255.7       63.8
 commit_wait                 4           4
 commit_wait_loaded          4           4
-commit_throughput_ratio     0.996       1.009
+commit_throughput_ratio     0.996       1.006
+turns                       0           0
 =========================== =========== ===========
 
-Sixty-four rays at 0.595 steps per cycle in the layout build give about
-108 cycles from one step of a ray to its next, which
-points to the length of the step loop, not the issue rate, as the limit of
-that build. The loop length was not measured on its own.
+The full build gave 1.00 steps per cycle on an earlier tree. With one pass
+per step, every hit and no turn, the present 0.933 means that about 7% of
+cycles issue no pass. The cause was not measured, and the figure is above
+the target. Sixty-four rays at 0.584 steps per cycle in the layout build
+give about 110 cycles from one step of a ray to its next, which points to
+the length of the step loop, not the issue rate, as the limit of that
+build.
 
 The following table gives the measurements of ``overlap_perf`` and
-``overlap_commit``, taken by the same commands. In the full build every pass
-issues in its own cycle and the unit issues one pass per cycle, so the rate
-is the inverse of the passes per step, and the window has no miss, no fill
-and no full MSHR file. In the layout build the 81 bricks of the case exceed
-the cache, and most replayed lanes are misses or fill displacements.
+``overlap_commit``, taken by the same commands. In the full build the
+window has no miss, no fill and no full MSHR file, and the step rate is
+below the inverse of the passes per step (0.942) by about 5%. In the layout
+build the 81 bricks of the case exceed the cache, and most replayed lanes
+are misses or fill displacements.
 
 =================================== =========== ===========
 Metric                              Full        Layout
 =================================== =========== ===========
-steps_per_cycle (counters)          0.931       0.065
-steps_per_cycle (probe)             0.931       0.065
+steps_per_cycle (counters)          0.895       0.106
+steps_per_cycle (probe)             0.895       0.106
 selected candidates 5 or more       3.5%        3.4%
-passes per step                     1.07        2.43
-replay groups per step              0.040       1.40
-replayed lanes per step, miss       0.000       1.41
-replayed lanes per step, fill       0.000       0.53
-replayed lanes per step, sub-bank   0.040       0.12
-hit_rate (1 - MISSES / LOOKUPS)     1.000       0.703
-served_rate (HITS / LOOKUPS)        0.985       0.566
+passes per step                     1.06        2.96
+replay groups per step              0.026       1.93
+replayed lanes per step, miss       0.000       1.21
+replayed lanes per step, fill       0.000       1.47
+replayed lanes per step, sub-bank   0.026       0.23
+hit_rate (1 - MISSES / LOOKUPS)     1.000       0.783
+served_rate (HITS / LOOKUPS)        0.990       0.480
 slots occupied, mean (probe)        255.7       64.0
 commit_latency                      6 cycles    6 cycles
 commit_wait                         4           4
-commit_throughput_ratio             1.003       1.033
+commit_throughput_ratio             1.004       1.094
+turns, overlap_perf                 10          1,911
+turns, overlap_commit               10          1,895
 =================================== =========== ===========
 
-Test ``scene`` with ``+measure`` on ``perf.scene`` gives 0.874 steps per
+Test ``scene`` with ``+measure`` on ``perf.scene`` gives 0.823 steps per
 cycle over the whole run in the full build (1.01 passes and 0.013 replays
-per step, hit rate 0.992), and 0.185 in the layout build (1.41 passes and
-0.41 replays per step, hit rate 0.718).
+per step, hit rate 0.992, 17 turns), and 0.238 in the layout build (1.78
+passes and 0.78 replays per step, hit rate 0.755, 642 turns).
+
+``commit_many_jobs`` and ``commit_many_jobs_abort`` pass in the full build
+with a commit latency of 6 cycles and no turn. In the layout build both
+fail on their stimulus conditions and are listed in
+``dv/known_failures.list``. That build fetches a descriptor only while at
+most 15 older jobs are not completed (interface specification, section
+5.1), so the new epoch's job is fetched only after most of the 16 small jobs
+have completed. At the commit 1 small job and 44 rays were in flight, and
+the commit latency was 6 cycles. ``make perf`` took 99.8 CPU-seconds of
+runs in the full build and 244.7 in the layout build.
 
 The probe sees the epoch slot taken 2 cycles after the COMMIT write's
 response, and COMMIT_WAIT counts from there.
