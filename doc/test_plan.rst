@@ -1015,15 +1015,21 @@ reading below.
 9 Status
 ========
 
-Every test of ``tests.list`` was run by ``make test`` against the current
-top level of the full and the stripped build, and every one passes. On the
-tree with the priority turn, ``random``, ``stress``, every ``scene`` line,
-the ``proto_*`` tests and ``cache_turns`` were run again on their seeds in
-the full build, and ``stress``, the ``scene`` lines, ``proto_*`` and
-``cache_turns`` in the stripped build, and every run passed. The following
-table gives the measurements of ``perf`` and ``commit_perf`` on that tree,
-taken by ``make perf`` and ``make perf BUILD=layout`` with the seeds of
-``perf.list``.
+Every test of ``tests.list`` passed in ``make test`` on the full and the
+stripped build of an earlier tree. On the tree with the
+priority turn only the following tests were run again, each on the seeds
+and plusargs of ``tests.list``, and every run passed:
+
+* full build: ``random``, ``stress``, every ``scene`` line, ``proto_c1`` to
+  ``proto_c5`` and ``cache_turns``
+* stripped build: ``stress``, every ``scene`` line, ``proto_c1`` to
+  ``proto_c5`` and ``cache_turns``
+* layout build: ``stress``, every ``scene`` line and ``cache_turns``
+
+The ``stress`` runs take 540 to 2,840 turns each in the layout build and at
+most 13 in the other two. The following table gives the measurements of
+``perf`` and ``commit_perf`` on that tree, taken by ``make perf`` and
+``make perf BUILD=layout`` with the seeds of ``perf.list``.
 
 =========================== =========== ===========
 Metric                      Full        Layout
