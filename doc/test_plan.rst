@@ -1169,8 +1169,8 @@ CPU-seconds on a less loaded host. With the earlier 1,536 rays of the case
 the layout build took 1,219 turns in 864,020 cycles, below the minimum of
 2,000, so the case was baked again with ``--rays 2816``. After the cache's
 record and turn changes that followed, ``cache_turns`` was run again in the
-full and the layout build and gave the same cycles and turns (149.2
-CPU-seconds in the layout build).
+three builds and gave the same cycles and turns (149.2 CPU-seconds in the
+layout build).
 
 The cache unit bench ``dv/unit/bcache`` was run in the full build only, on
 the same tree. Seeds 1 and 2 stop on the assertion ``a_holder_out_of_mask``
