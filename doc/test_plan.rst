@@ -473,8 +473,9 @@ cache_turns  Scene ``overfill.scene``, the lattice of ``overlap.scene`` with its
              every fourth atlas slot, so that they fall into four cache sets of about 20
              lines each, and 2,816 rays in four jobs. Every result must match the model,
              no turn may last longer than T and no ray step longer than W (interface
-             specification, section 5.4). The test prints the turns taken and needs at
-             least 2,000 in the layout build
+             specification, section 5.4). The step is timed from its first issue, which
+             is stricter than W, counted from the first starved cycle. The test prints
+             the turns taken and needs at least 2,000 in the layout build
 ============ ==============================================================================
 
 ``blend_fillet`` places two spheres 6 world units apart with a margin of 0.16

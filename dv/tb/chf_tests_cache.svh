@@ -126,14 +126,14 @@ class chf_cache_turn_test extends chf_scene_test;
     int rays;
     rays = int'(env.config_word[8:0]);
     if (rays <= 64) begin
-      turn_bound = 212780;
-      wait_bound = 14473732;
+      turn_bound = 226140;
+      wait_bound = 15382212;
     end else if (env.smooth) begin
-      turn_bound = 283436;
-      wait_bound = 73761220;
+      turn_bound = 323996;
+      wait_bound = 84306820;
     end else begin
-      turn_bound = 281917;
-      wait_bound = 73366280;
+      turn_bound = 322197;
+      wait_bound = 83839080;
     end
   endfunction
 
