@@ -109,14 +109,14 @@ on the present RTL and scenes, and a missed target fails its test.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8, with the mean occupancy of the steady window at least 255 of 256 | 1.00 (mean occupancy 255.7 of 256 general slots, hit rate 1.00, 1.00 passes per step) | `make perf`, test `perf`; the short form runs in `make test` |
-| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3.4% select five or more, steady window | at least 0.8, occupancy as above | 0.931 (mean occupancy 255.5, hit rate 1.00, 1.07 passes per step, 0.040 lanes per step replayed for sub-bank conflicts), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf`; the short form runs in `make test` |
-| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.874, 1.013 passes per step, 0.013 replays per step, hit rate 0.992 | `make perf`, test `scene` with `+measure` |
-| Same, layout build (64 rays, 16 KB cache), test `perf` | none for 64 rays in flight, occupancy at least 63 of 64 | 0.595 (mean occupancy 63.8 of 64, hit rate 1.00) | `make perf BUILD=layout` |
+| Ray-steps per cycle, 8-candidate lists, 200-cycle memory latency, at most one candidate selected per step | at least 0.8, with the mean occupancy of the steady window at least 255 of 256 | 0.933 (mean occupancy 255.7 of 256 general slots, hit rate 1.00, 1.00 passes per step, no turn) | `make perf`, test `perf`; the short form runs in `make test` |
+| Same, on `overlap.scene`, where a typical step selects two to four candidates and 3.4% select five or more, steady window | at least 0.8, occupancy as above | 0.895 (mean occupancy 255.7, hit rate 1.00, 1.06 passes per step, 0.026 lanes per step replayed for sub-bank conflicts, 10 turns), equal from the counters and from a probe on the write-back | `make perf`, test `overlap_perf`; the short form runs in `make test` |
+| Same, on the baked scene `perf.scene` over the whole run (cold misses and the tail included) | none | 0.823, 1.01 passes per step, 0.013 replays per step, hit rate 0.992, 17 turns | `make perf`, test `scene` with `+measure` |
+| Same, layout build (64 rays, 16 KB cache), test `perf` | none for 64 rays in flight, occupancy at least 63 of 64 | 0.584 (mean occupancy 63.8 of 64, hit rate 1.00) | `make perf BUILD=layout` |
 | First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) on the full and the layout build | `make perf`, test `commit_perf` |
 | Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4, 256 of 256 general slots occupied; 64 of 64 in the layout build) | `make perf` and `make test`, test `overlap_commit` |
 | Same, every slot busy with rays of 16 small admitted jobs of the old epoch, with and without an abort of one of them | at most 16 cycles | 6 cycles on the full and the stripped build, completion reports and interrupts in ring order | `make test` and `make perf`, tests `commit_many_jobs` and `commit_many_jobs_abort` (seed 1 in `make perf`) |
-| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 1.003 under the overlap load (`overlap_commit`); layout build 1.009 and 1.033 | `make perf` and `make perf BUILD=layout` |
+| Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 1.004 under the overlap load (`overlap_commit`); layout build 1.006 and 1.094 | `make perf` and `make perf BUILD=layout` |
 | Status write of a stalled job after the latest of its events (interface specification, section 3.3.1) | at most 256 cycles | 6 cycles with the completing COMMIT before the lookup and 21 with it after, full build; 21 on the stripped and layout builds | `make test`, tests `stall_held_commit`, `stall_ahead`, `stall_free_slot` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.73% of 4,096 rays in the full build and 99.71% in the stripped build (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off, 11 and 12 misses printed by the test); 99.75% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
@@ -365,17 +365,19 @@ Each line is a missed target, a check not yet run, or a known weakness.
   present tree was still mapping chf_xform after 164 minutes on one core of
   a loaded machine and was stopped. The Icarus reset check passed on an
   earlier flattened netlist and was not run on the present one.
-- The 64-ray layout build runs 0.595 ray-steps per cycle on the lattice
+- The 64-ray layout build runs 0.584 ray-steps per cycle on the lattice
   scene of test `perf` with a mean occupancy of 63.8 of 64 slots and a hit
   rate of 1.00 (`make perf BUILD=layout`), below the 0.8 that the
   requirements set for 256 rays in flight. Each ray takes about 107 cycles a
   step, so 64 rays cannot fill the loop. On `overlap.scene`, whose 81 bricks
-  do not fit the 16 KB cache, it runs 0.065 at a hit rate of 0.70.
+  do not fit the 16 KB cache, it runs 0.106 at a hit rate of 0.78, with
+  about 1,900 turns.
 - `make formal` proves its properties per unit under assumptions on the
   unit's inputs (test plan, section 10). The t property of chf_cone is a
   bounded proof (BMC, 64 cycles), monotonic t and aperture are proved for
-  each step and not across the cone RAM, and no cover trace in `make
-  formal` checks the assumptions for vacuity.
+  each step and not across the cone RAM. Only the cache's waiters and MSHR
+  jobs have cover jobs (`waiters_cover`, `mshr_cover`) that show their
+  assumptions can be met, and the other five proofs have none.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
   4 LSB. The cause is the 8-bit trilinear weight, whose bound section 7.6
   of the interface specification gives with this case. A float64 model with
@@ -387,6 +389,19 @@ Each line is a missed target, a check not yet run, or a known weakness.
   lookups (protocol models, section 2). The pipeline model does not step
   the turn. The directed tests `proto_c1` to `proto_c5` have only been run
   against the fixed design.
+- The full build runs 0.933 ray-steps per cycle in test `perf`, with one
+  pass per step, every lookup a hit and no turn, where an earlier tree gave
+  1.00, and `overlap_perf` fell from 0.931 to 0.895. The same figures were
+  measured on the tree before the priority turn, so the drop came with an
+  earlier change. Its cause was not measured, and both are above the
+  target of 0.8.
+- `commit_many_jobs` and `commit_many_jobs_abort` fail their stimulus
+  checks in the layout build (`make perf BUILD=layout`), because that build
+  fetches a job only while at most 15 older jobs are not completed, so the
+  test cannot have 12 jobs and 63 busy slots at the commit. Both pass in the
+  full and the stripped build.
+- `cache_turns` needs 2,000 turns in the layout build and takes 2,170, so a
+  cache change that starves fewer rays can fail it without a fault.
 - The mutants' split into control and data lines is a pattern match on the
   line, not a review.
 - Verilator 5.052 never counts an arm of an if or case statement whose body
