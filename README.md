@@ -302,8 +302,7 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - A copy token's index now leaves chf_box and chf_xform from a register of
   chf_epoch_tables, which adds one cycle to the table access of each unit
   (design document, sections 3.7 and 6). The step loop latency of section
-  3.9 of the design document is computed and was not measured again, and
-  the layout figures of `make perf` were measured before the change.
+  3.9 of the design document is computed and was not measured again.
 - `make test` was not run as a whole after the registered fill head, token
   index and statistics events, the done queue RAM and the RAM mapping
   check. The unit tests of chf_bcache, chf_result, chf_epoch, chf_box,
