@@ -713,11 +713,13 @@ a starved ray.
 The served lane is P's lowest pending candidate. Candidates are placed in
 candidate order, so it is lane 0 of the first pass of each pass group that
 P issues, and no two lanes of P are ever served at once. Only the served
-lane takes a record, merges, allocates, blocks or meets a full file. Another
-lane of P is served when it hits or takes a value without a read, and is
-otherwise left pending. The served lane wins the cycle's allocation against
-the other cache and is never displaced by a fill beat (section 7.6). The
-served lane is decided when its outcome is SAMPLE, VALUE or ERROR.
+lane takes a record, merges, allocates, blocks or meets a full file.
+Another lane of P is served when it hits or takes a value without a read,
+and is otherwise left pending. The served lane wins the cycle's allocation
+against the other cache and is never displaced by a brick fill beat
+(section 7.6). An indirection fill written in the cycle of its indirection
+lookup still leaves it pending (design review, row V6). The served lane is
+decided when its outcome is SAMPLE, VALUE or ERROR.
 
 P's state is kept as follows.
 

@@ -915,7 +915,8 @@ loop of 107 cycles (100 stripped) and the fill head register. A second
 review of the corrected text found R1 to R4, whose fixes raise U to max(2
 Pa, E) and T to 295,276 cycles in the full build (interface specification,
 section 5.4). A third review found V1 to V5. V1 raises Ra by one pass and T
-to 323,996 cycles in the full build.
+to 323,996 cycles in the full build. V6 was found while the served lane's
+decision was proved, and it is not fixed.
 
 The following table gives the findings.
 
@@ -1156,3 +1157,15 @@ The following table gives the findings.
      - Low
      - The case and its description follow D5
      - ``dv/unit/bcache`` (``holder_leaves``)
+   * - V6
+     - An indirection fill is written in the cycle after its beat arrives
+       and is never held off, and a lane whose indirection lookup hits in
+       the cycle of that write is left pending. The served lane can meet
+       such a write on every pass while other rays' indirection fills
+       return, so its turn has no bound, and the bound of section 5.4 of the
+       interface specification does not count it
+     - Medium
+     - None in this release. A fix holds an indirection write for one cycle
+       when it meets the served lane's indirection lookup, as the brick
+       fill already does for the served lane's bank read
+     - Known issue. No case drives it

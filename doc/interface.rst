@@ -686,21 +686,26 @@ first is a wait for an MSHR, which frees only after its own fill and the
 next pass group of each waiter, or the group after it when a lane of that
 group hit and replays. Every MSHR can already be reserved for another ray
 when the holder's request is set, and such a reservation is allocated only
-by that ray's next pass, so the first fill can start a pass later. The second is a wait for a way of a set whose ways were
-taken meanwhile by MSHRs allocated from later frees. The third is a second
-wait for an MSHR, because a reservation that the holder's group carried
-while it blocked is released at the end of that group. The fourth is the
-lane's own fill. Every wait of the lane takes its record in that cache and
-replaces any other record of the holder there, so the lane's MSHR counts
-the holder as a waiter and its line stays until the lane is decided. Each
-event is followed by a pass of the holder, which waits for its group in
-flight to return, for its place in the ready round-robin and for the
-pipeline from the pick to the brick allocation stage. An
-indirection line that the lane found resident is not pinned and can be
-evicted while the lane waits in the brick cache, which costs one more MSHR
-wait and one more way wait once per lane. An invalidate of a line that the
-holder pins, which only a commit can cause, costs one more round. A fill
-beat never displaces the served lane, so beats add no passes to a turn.
+by that ray's next pass, so the first fill can start a pass later. The
+second is a wait for a way of a set whose ways were taken meanwhile by MSHRs
+allocated from later frees. The third is a second wait for an MSHR, because
+a reservation that the holder's group carried while it blocked is released
+at the end of that group. The fourth is the lane's own fill. Every wait of
+the lane takes its record in that cache and replaces any other record of the
+holder there, so the lane's MSHR counts the holder as a waiter and its line
+stays until the lane is decided. Each event is followed by a pass of the
+holder, which waits for its group in flight to return, for its place in the
+ready round-robin and for the pipeline from the pick to the brick allocation
+stage. An indirection line that the lane found resident is not pinned and
+can be evicted while the lane waits in the brick cache, which costs one more
+MSHR wait and one more way wait once per lane. An invalidate of a line that
+the holder pins, which only a commit can cause, costs one more round. A
+brick fill beat never displaces the served lane, so brick beats add no
+passes to a turn. An indirection fill is written in the cycle after its beat
+arrives and is never held off, and a lane whose indirection lookup hits in
+the cycle of that write is left pending. The bound does not count this, so
+it holds only while no indirection write meets the served lane's indirection
+lookup (design review, row V6).
 
 The figures assume the following of the memory, which the unit cannot
 enforce:

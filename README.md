@@ -277,6 +277,14 @@ Each line is a missed target, a check not yet run, or a known weakness.
   layout build, longer than any run, so the wait watchdogs cannot fire. The
   longest turn seen by the cache bench is 3,779 cycles against T of
   356,956 at its 400-cycle fills.
+- A starved ray's turn can last without a bound while other rays'
+  indirection fills return (design review, row V6). An indirection fill is
+  written in the cycle after its beat arrives and is never held off, and
+  the holder's served lane is left pending whenever its indirection lookup
+  hits in the cycle of such a write. The brick fill beats are held off for
+  the served lane, and the indirection write is not yet. The bound W of
+  interface specification section 5.4 holds only while no such write meets
+  the served lane, and no test drives the case.
 - No simulation drives design review row R4 (a line pinned through one
   replay group after another, which needs a fill beat forced in another
   ray's bank-read cycle in every group, a timing that the cache ports do not
