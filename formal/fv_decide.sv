@@ -318,12 +318,12 @@ module fv_decide
       // The MSHR file grants only a request that found a way
       assume (!grant_i || (request && request_found));
 
-      // A live or filled MSHR holds its way in the held mask of its set, and
-      // no other fill uses that way (f_way_exclusive)
-      assume (!(install && request_set == install_set) || held_i[install_way]);
+      // A fill installs into the way that its grant cleared, and no other
+      // fill uses that way (f_way_exclusive)
       assume (!install || !tag_valid[install_set][install_way]);
+
+      // The filled MSHR of the pin holds its way in the held mask of its set
       assume (!(pin_valid_q && request_set == pin_set) || held_i[pin_way_q]);
-      assume (!(pin_valid_q && install && install_set == pin_set && install_way == pin_way_q));
 
       // A beat's MSHR stays live until its last beat is taken, so the head
       // beat stays settled once it was
