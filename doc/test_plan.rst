@@ -1250,8 +1250,9 @@ bench, whose end test waited for ray 0, which the case never admits.
 ``make formal`` proves the invariants of the requirements with SymbiYosys on
 the formal build (``rtl/chf_formal.f``: 8 rays, two epoch slots, two MSHRs).
 Each proof takes the smallest cluster that holds the state of its property,
-here always one unit, in a harness under ``formal/`` that drives the unit's
-inputs within what the specification and the neighbouring units guarantee.
+here one unit, or for the served-lane decision the brick stages with the
+fill unit, in a harness under ``formal/`` that drives the unit's inputs
+within what the specification and the neighbouring units guarantee.
 ``scripts/formal.sh`` runs every ``formal/*.sby`` job, ``FORMAL_JOBS`` at a
 time (four unless set), and fails unless each one ends with the status PASS,
 so an undecided proof, a counterexample or a missing tool fails the target.
@@ -1411,23 +1412,38 @@ A brick record is kept through one group chf_bcache_records            smtbmc   
 in which a lane that hit replays, and    (``waiters``)                 bitwuzla    full proof
 ends at the last pass of the next group
 (``f_replay_once``)
+A served lane that reaches the brick     chf_bcache_brick and          smtbmc      k-induction, 4,   pass   16 (15)
+lookup with its entry found while its    chf_bcache_fill (``decide``)  yices       full proof
+filled line is pinned is decided at
+that pass, with a sample read or an
+error (``f_served_decided``,
+``f_served_outcome``), because the
+pinned line keeps its way and tag
+(``l_pin_line``)
+No fill beat is forced in the bank read  chf_bcache_brick and          smtbmc      k-induction, 4,   pass
+cycle of the served lane                 chf_bcache_fill (``decide``)  yices       full proof
+(``f_served_beat_unforced``,
+``l_force_settled``)
 ======================================== ============================= =========== ================= ====== ========
 
 The waiters job now also holds the turn and the wait records
 (``chf_bcache_turn`` and ``chf_bcache_records`` sit inside
 ``chf_bcache_waiters``), and it takes the most processor time of the jobs.
-Both cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2 cover
-statements within 3 steps in 2 s (1), and ``waiters_cover`` (depth 24,
-bitwuzla) reaches its 14 within 13 steps in 125 s (123). Among them,
-``c_served_wait``, ``c_decide_keep`` and ``c_hold_error_end`` reach the
-cases that ``f_served_wait_kept``, ``f_decided_record_stays`` and
-``f_hold_error_end`` constrain. A complete ``make formal`` was not run on
-this tree. The t property of the cone is bounded
+The three cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
+cover statements within 3 steps in 2 s (1), ``waiters_cover`` (depth 24,
+bitwuzla) reaches its 14 within 13 steps in 125 s (123), and
+``decide_cover`` (depth 12, yices) reaches its 10 within 6 steps in 12 s
+(10). Among them, ``c_served_wait``, ``c_decide_keep`` and
+``c_hold_error_end`` reach the cases that ``f_served_wait_kept``,
+``f_decided_record_stays`` and ``f_hold_error_end`` constrain. A complete
+``make formal`` was not run on this tree. The t property of the cone is bounded
 because k-induction through the 46-cycle pipeline, whose longest side-band
 delay sits on a RAM, did not finish within ten minutes. The depth of 64
 cycles covers the reset and a full pass of the pipeline with a new record in
 every cycle. The waiters job runs on bitwuzla because yices took more than
-five minutes for step 7 of the base case.
+five minutes for step 7 of the base case. The ``decide`` row and
+``decide_cover`` were run alone by ``scripts/formal.sh decide decide_cover``
+at a load average of about 10.
 
 10.3 Assumptions
 ----------------
@@ -1464,6 +1480,16 @@ mshr        A request that found a way names a key that no active MSHR of its
             with data, and a reservation goes to a ray without one while a
             full-file waiter exists and an MSHR is open. The hold (its ray,
             kind and set) and the turn inputs are free in every cycle.
+decide      The stage valids follow the pass carry of chf_bcache. The MSHR
+            file grants only a request that found a way, and a brick fill
+            installs into a way that holds no valid line. The pin stands for
+            the filled MSHR that the served lane's kept record names. It is
+            taken at any brick install, ends in any cycle and at an
+            invalidate of its key, and while it stands the held mask of a
+            request in its set contains the pinned way. The head beat of the
+            fill FIFO stays settled from its first settled cycle until it is
+            taken. Every other input of the two units is free, the flag that
+            marks the holder's first pass at the brick lookup stage included.
 waiters     MSHRs are allocated when idle, at most one per cycle, then filled
             and released, or poisoned and drained, and take the kind of the
             cache that allocated them. Merges target live MSHRs of their own
@@ -1492,12 +1518,16 @@ claim across steps also needs the cone RAM and the t RAM to return what was
 last written for the slot, which the simulation checks of chf_rayq_sched
 cover. The admission epoch of a pass is proved through the flop model of the
 static RAM, so the macro mapping of the full build relies on the RAM
-wrapper's own tests. The cover jobs ``mshr_cover`` and ``waiters_cover``
-show that the assumptions of those two harnesses can be met, because every
-cover statement of their clusters is reached. The other harnesses have no
-cover job. The reach of one property was checked by hand:
-``f_way_exclusive`` fails within four cycles once the way assumption of the
-indirection request is removed.
+wrapper's own tests. The cover jobs ``mshr_cover``, ``waiters_cover`` and
+``decide_cover`` show that the assumptions of those three harnesses can be
+met, because every cover statement of their clusters is reached. The other
+harnesses have no cover job. The reach of three properties was checked by
+hand. ``f_way_exclusive`` fails within four cycles once the way assumption
+of the indirection request is removed. On a copy of the RTL in which the
+fill unit counts a wait in the cycle before the served lane's bank read,
+``f_served_beat_unforced`` and ``f_served_decided`` fail at step 6, and on a
+copy whose victim choice ignores the held mask, ``l_pin_line`` fails at
+step 7.
 
 ``f_waiter_kept`` owes nothing to a wait that a pass group takes after the
 ray was already woken since the group's issue, because that wake-up is held
@@ -1511,27 +1541,39 @@ The turn proofs bound the number of turns that a starved ray sees before it
 takes the turn, not the cycles. The cycle bound W of the interface
 specification (section 5.4) also needs every turn to end, which rests on the
 served lane being decided within a bounded number of passes after its fills.
-That is not proved, because the decision comes from the tag compare outside
-the cluster and the harness leaves it free within the assumptions above. The
-proofs show only that the records which keep the served lane's lines stay
-until the decision (``f_kept_stays``, ``f_served_wait_kept``) and that its
-fill wakes the holder in the next cycle (``f_wake_bound``).
+The ``decide`` job proves the last step of that bound on the brick side. A
+pass of the holder whose served lane finds its indirection entry, while the
+lane's filled brick line is pinned, decides the lane at that pass, so the
+own fill costs the one pass that Rc allows. The waiters proofs show that the
+records which keep the served lane's lines stay until the decision
+(``f_kept_stays``, ``f_served_wait_kept``) and that its fill wakes the holder
+in the next cycle (``f_wake_bound``).
+
+Three links of the bound are not proved. The harness pin stands for
+``served_pinned`` of chf_bcache_waiters, and the claim across the two
+clusters rests on that pairing. The served lane is taken to look up the key
+of the MSHR that its kept record names, because one candidate of one step
+maps to one brick slot under the admission epoch. The pass must also find
+its indirection entry. An indirection line that the lane found
+resident is not pinned, and its eviction costs the extra round that the
+design document (section 7.5) counts once per lane. Removing any one of the
+harness assumptions alone leaves the induction of ``decide`` failing.
 
 The ``a_*`` checks of the cache units are compiled out of the formal read and
 run in simulation only. Among them, the following have no formal
 counterpart:
 
-* ``a_served_pinned_decided`` (chf_bcache), a served lane that finds its
-  pinned line is decided at that pass, which is the step of the bound that
-  the proofs above leave open;
-* ``a_served_beat_unforced`` (chf_bcache), no fill beat is forced in the
-  bank read cycle of the served lane;
 * ``a_holder_request_served`` (chf_bcache), a free MSHR is reserved for the
   holder's request in the same cycle;
 * ``a_holder_out_of_mask`` (chf_bcache_waiters), the holder is never in the
   full-file mask while it waits on its request;
 * the record checks of chf_bcache_records (``a_second_pass_follows``,
   ``a_write_not_dropped`` and the others).
+
+``a_served_pinned_decided`` and ``a_served_beat_unforced`` (chf_bcache) are
+matched by ``f_served_decided`` and ``f_served_beat_unforced`` of the
+``decide`` harness, which reads the brick stages and the fill unit but not
+the signals of chf_bcache itself.
 
 In simulation the cache properties were run on this tree by the unit test
 of the turn (``dv/unit/bcache_turn``, full and layout builds, seeds 1 to 3),
