@@ -1554,10 +1554,14 @@ Three links of the bound are not proved. The harness pin stands for
 clusters rests on that pairing. The served lane is taken to look up the key
 of the MSHR that its kept record names, because one candidate of one step
 maps to one brick slot under the admission epoch. The pass must also find
-its indirection entry. An indirection line that the lane found
-resident is not pinned, and its eviction costs the extra round that the
-design document (section 7.5) counts once per lane. Removing any one of the
-harness assumptions alone leaves the induction of ``decide`` failing.
+its indirection entry. An indirection line that the lane found resident is
+not pinned, and its eviction costs the extra round that the design document
+(section 7.5) counts once per lane. A lane that hits its indirection line in
+the cycle in which an indirection beat is written is also left pending
+(chf_bcache_ind), and that write is never held off for the served lane, so
+this case is outside the proof and outside the terms of the interface
+specification (section 5.4). Removing any one of the harness assumptions
+alone leaves the induction of ``decide`` failing.
 
 The ``a_*`` checks of the cache units are compiled out of the formal read and
 run in simulation only. Among them, the following have no formal
