@@ -1412,7 +1412,7 @@ A brick record is kept through one group chf_bcache_records            smtbmc   
 in which a lane that hit replays, and    (``waiters``)                 bitwuzla    full proof
 ends at the last pass of the next group
 (``f_replay_once``)
-A served lane that reaches the brick     chf_bcache_brick and          smtbmc      k-induction, 4,   pass   16 (15)
+A served lane that reaches the brick     chf_bcache_brick and          smtbmc      k-induction, 4,   pass   29 (16)
 lookup with its entry found while its    chf_bcache_fill (``decide``)  yices       full proof
 filled line is pinned is decided at
 that pass, with a sample read or an
@@ -1432,8 +1432,8 @@ The waiters job now also holds the turn and the wait records
 The three cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
 cover statements within 3 steps in 2 s (1), ``waiters_cover`` (depth 24,
 bitwuzla) reaches its 14 within 13 steps in 125 s (123), and
-``decide_cover`` (depth 12, yices) reaches its 10 within 6 steps in 12 s
-(10). Among them, ``c_served_wait``, ``c_decide_keep`` and
+``decide_cover`` (depth 12, yices) reaches its 10 within 6 steps in 25 s
+(13). Among them, ``c_served_wait``, ``c_decide_keep`` and
 ``c_hold_error_end`` reach the cases that ``f_served_wait_kept``,
 ``f_decided_record_stays`` and ``f_hold_error_end`` constrain. A complete
 ``make formal`` was not run on this tree. The t property of the cone is bounded
@@ -1443,7 +1443,7 @@ cycles covers the reset and a full pass of the pipeline with a new record in
 every cycle. The waiters job runs on bitwuzla because yices took more than
 five minutes for step 7 of the base case. The ``decide`` row and
 ``decide_cover`` were run alone by ``scripts/formal.sh decide decide_cover``
-at a load average of about 10.
+at a load average of about 19.
 
 10.3 Assumptions
 ----------------

@@ -276,20 +276,20 @@ module fv_decide
   // Served pass
   // ==========================================================================
 
-  // Lane 0 of the holder's first pass, with its entry found, looks up the
-  // pinned key at the brick lookup stage
+  // Lane 0 of the holder's first pass, with its entry found, at the brick
+  // lookup stage, and at the bank stage a cycle later
+  logic served_pinned_q;
   logic served_bank_q;
-  logic served_any_q;
 
   assign served_lookup = brick_valid_i && served_i && status_i[0].state == STATE_BRICK;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      served_bank_q <= 1'b0;
-      served_any_q  <= 1'b0;
+      served_pinned_q <= 1'b0;
+      served_bank_q   <= 1'b0;
     end else begin
-      served_bank_q <= served_lookup && pin_valid_q && slot_i[0] == pin_key_q;
-      served_any_q  <= served_lookup;
+      served_pinned_q <= served_lookup && pin_valid_q && slot_i[0] == pin_key_q;
+      served_bank_q   <= served_lookup;
     end
   end
 
@@ -345,7 +345,7 @@ module fv_decide
       !fill_force || (u_fill.fill_head_valid_q && settled_head_q));
 
   l_served_first_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !served_bank_q || first_lookup);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !served_pinned_q || first_lookup);
 
   // ==========================================================================
   // Properties
@@ -354,14 +354,14 @@ module fv_decide
   // The served lane on its pinned line is decided at its first pass after
   // the fill, so the own fill costs one pass of the holder
   f_served_decided :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !served_bank_q || decided);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !served_pinned_q || decided);
 
   f_served_beat_unforced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !served_any_q || !fill_force);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !served_bank_q || !fill_force);
 
   f_served_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !served_bank_q || u_brick.status_bank[0].state == STATE_SAMPLE ||
+      !served_pinned_q || u_brick.status_bank[0].state == STATE_SAMPLE ||
           u_brick.status_bank[0].state == STATE_ERROR);
 
   // ==========================================================================
@@ -373,17 +373,17 @@ module fv_decide
 
   c_served_sample :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      served_bank_q && u_brick.status_bank[0].state == STATE_SAMPLE);
+      served_pinned_q && u_brick.status_bank[0].state == STATE_SAMPLE);
 
   c_served_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      served_bank_q && u_brick.status_bank[0].state == STATE_ERROR);
+      served_pinned_q && u_brick.status_bank[0].state == STATE_ERROR);
 
   c_served_beside_fill :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) served_bank_q && fill_write);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) served_pinned_q && fill_write);
 
   c_served_beside_replay :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) served_bank_q && hit_replay);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) served_pinned_q && hit_replay);
 
   c_grant_in_pin_set :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -393,13 +393,13 @@ module fv_decide
   cover property (@(posedge clk_i) disable iff (!rst_ni) pin_inval);
 
   c_beat_held_for_served :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) served_any_q && fill_offer && !fill_write);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) served_bank_q && fill_offer && !fill_write);
 
   c_beat_forced :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_force && fill_write);
 
   c_served_miss :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      served_any_q && !served_bank_q && first_lookup && !decided);
+      served_bank_q && !served_pinned_q && first_lookup && !decided);
 
 endmodule
