@@ -1583,9 +1583,9 @@ In simulation the cache properties were run on this tree by the unit test
 of the turn (``dv/unit/bcache_turn``, full and layout builds, seeds 1 to 3),
 which passes with no assertion firing. The unit test of chf_bcache
 (``dv/unit/bcache``, full and layout builds, seeds 1 to 3) runs its random
-traffic to the end with no assertion firing and fails only in its directed
-case ``holder_leaves``, as listed in section 9. The unit tests of chf_rayq,
-chf_epoch, chf_fold and chf_cone were not run again on this tree.
+traffic and every directed case with no assertion firing (section 9). The
+unit tests of chf_rayq, chf_epoch, chf_fold and chf_cone were not run again
+on this tree outside ``make coverage``.
 
 11 Coverage
 ===========

@@ -267,11 +267,12 @@ Each line is a missed target, a check not yet run, or a known weakness.
   turn within as many turns as there are ray slots, that the holder has at
   most one reservation, that no other ray allocates in the held set and
   that the holder's records and reservation serve one lane. That every turn
-  ends, and with it the bound in cycles, and that the served lane is
-  decided within a bounded number of passes after its fills are checked
-  only in simulation, the second by the assertion `a_served_pinned_decided`,
-  because the decision comes from the tag compare outside the proved
-  cluster. The holder checks of the RTL (`a_holder_out_of_mask`,
+  ends, and with it the bound in cycles, is checked only in simulation.
+  The `decide` job proves on the brick side that a pass of the holder that
+  finds its indirection entry while the served lane's filled line is pinned
+  decides the lane, but its pin stands for the waiters' pin in another
+  cluster, and the indirection side (an evicted indirection line and row
+  V6 below) is not proved (test plan, section 10.4). The holder checks of the RTL (`a_holder_out_of_mask`,
   `a_served_beat_unforced` and the record checks) also run in simulation
   only. W is 84,306,820 cycles in the full build and 15,382,212 in the
   layout build, longer than any run, so the wait watchdogs cannot fire. The
