@@ -127,7 +127,8 @@ on the present RTL and scenes, and a missed target fails its test.
 | Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 723,960 cells, 191,321.6 µm², 205 macros, no negative slack; 131 minutes of wall time, 4,947 CPU-seconds and 2.3 GB of peak memory on a loaded machine | `make synth` |
 | Units changed by the registered fill head, token index and statistics events and the done queue RAM, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | chf_bcache 206,715 cells, 79,236.9 µm², 132 macros, +54.8 ps; chf_xform 141,354 cells, 26,178.4 µm², +838.0 ps; chf_box 77,819 cells, 30,069.4 µm², +742.3 ps; chf_result 27,005 cells, 5,538.0 µm², 6 macros, +1,426.4 ps; chf_epoch 5,907 cells, 2,797.1 µm², 8 macros, +1,094.9 ps | `make synth-unit UNIT=<unit> BUILD=full` |
 | Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros and the result record macro |
-| Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset, on an earlier netlist of 662,041 cells | `make netlist-check` |
+| Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset, on the netlist of 611,315 cells of the tree before the priority turn | `make netlist-check` |
+| Layout build netlist, one top-level test | passes | `single_job` passes on that netlist, every result equal to the model | `make netlist-check` |
 | chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass), with the 1,350 port bits it had before the parameter views | `make pnr UNIT=chf_fold` |
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
@@ -361,18 +362,22 @@ Each line is a missed target, a check not yet run, or a known weakness.
   None is known to hold on the present tree. `make synth` gave every unit
   positive (+94.1 ps worst) on the tree before the priority turn, which
   changed chf_bcache, and has not run since. The layout misses are listed
-  above and no netlist test has passed.
-- No top-level test has passed on the synthesized netlist. `make
-  netlist-check` builds its test as one Verilator library for each module
-  that chf_top places (19 blocks, because synthesis dissolves the modules of
-  chf_mem, chf_rayq and chf_trilin into their sub-modules), with cell models
-  written by Yosys from the ASAP7 Liberty functions. The blocks are now
-  built one at a time with zero-delay cell models (no `--timing`), their
-  C++ split into many files and compiled at -O1 with up to three jobs. That
-  build has not run, because the layout build's `make netlist` on the
-  present tree was still mapping chf_xform after 164 minutes on one core of
-  a loaded machine and was stopped. The Icarus reset check passed on an
-  earlier flattened netlist and was not run on the present one.
+  above, and the netlist test passed only on the netlist of the tree
+  before the priority turn.
+- The netlist test and the reset check passed on the layout build's netlist
+  of the tree before the priority turn (`make netlist-check`), and not on
+  the present chf_bcache. Synthesis with the unit hierarchy gave 611,315
+  cells and 137,319.9 µm² in 59 minutes on one core. The Icarus reset check
+  found all 11 handshake and interrupt outputs known for the 64 cycles
+  after reset. The test `single_job` (one job of 32 rays, the first test of
+  `dv/top/tests.list`) then passed on the netlist, with every result equal
+  to the model, in 6,493 cycles and 13 seconds. Its Verilator build makes
+  one library for each module that chf_top places, with zero-delay cell
+  models written by Yosys from the ASAP7 Liberty functions, the C++ split
+  into many files and compiled at -O1 with up to three jobs. The build took
+  58 minutes of wall time and 4,894 CPU-seconds, with at most 2.5 GB for one
+  library (chf_bcache) and 6.4 GB for the whole target, on a machine loaded
+  by CI. The whole target took 123 minutes.
 - The 64-ray layout build runs 0.584 ray-steps per cycle on the lattice
   scene of test `perf` with a mean occupancy of 63.8 of 64 slots and a hit
   rate of 1.00 (`make perf BUILD=layout`), below the 0.8 that the
