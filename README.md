@@ -133,19 +133,24 @@ on the present RTL and scenes, and a missed target fails its test.
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
 The last whole run of `.ci/run` on a clean clone with an empty HOME, on
-an eight-core machine that also ran `make synth` on one core, passed in
-3,551 s of wall time and 13,564 s of CPU time (user and system). Its steps
-took the times below.
+an eight-core machine that also built the netlist test at low priority,
+passed in 3,240 s of wall time and 13,827 s of CPU time (user and system).
+Its steps took the times below.
 
 | Step | Wall | CPU (user and system) | Result |
 | --- | --- | --- | --- |
-| `make lint` | 42 s | 43 s | both builds clean |
-| `make elab` | 56 s | 57 s | both builds clean |
-| `make coverage` | 1,774 s | 8,247 s | 252 passed, 0 failed; 99.3% of lines and 98.7% of branches, one cover point known missed |
-| `make formal` | 210 s | 708 s | 7 of 7 proofs pass |
-| `make mutants` | 1,467 s | 4,506 s | 29 killed, 1 proved equivalent, none waived or survived; the unmutated runs taken from the coverage step |
+| `make lint` | 37 s | 38 s | both builds clean |
+| `make elab` | 59 s | 59 s | both builds clean |
+| `make coverage` | 1,382 s | 8,052 s | 258 passed, 0 failed; 99.3% of lines and 98.9% of branches, one cover point known missed |
+| `make formal` | 223 s | 760 s | 9 of 9 jobs pass (7 proofs and 2 cover jobs) |
+| `make mutants` | 1,540 s | 4,918 s | 29 killed, 1 proved equivalent, none waived or survived; the unmutated runs taken from the coverage step |
 
-From its CPU time the whole run needs at least 113 minutes on two cores,
+After that run the `decide` proof and its cover job joined `make formal`,
+and the whole target then passed with 11 of 11 jobs in 800 CPU-seconds
+(`make formal FORMAL_JOBS=2` on the same loaded machine), so a run of
+`.ci/run` now takes about 13,900 CPU-seconds.
+
+From its CPU time the whole run needs at least 116 minutes on two cores,
 close to the 120-minute limit of CI (known issues). The largest single
 tasks are the cache bench's instrumented build (1,342 CPU-seconds in a
 separate build), its rebuild for each of its seven mutants (about 200 to
@@ -422,15 +427,15 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_bcache_waiters stay counted as missed, and `scripts/coverage.py`
   judges that a file needs a coverage point from its text, not from the
   elaborated design.
-- `.ci/run` takes 13,564 CPU-seconds, so a machine of two cores would need
-  at least 113 minutes, close to the 120-minute limit of CI, against a
+- `.ci/run` takes about 13,900 CPU-seconds, so a machine of two cores would
+  need at least 116 minutes, close to the 120-minute limit of CI, against a
   target of 7,200 CPU-seconds, which is missed after two attempts. This is
-  an estimate from the eight-core run above. The coverage step takes 8,247
+  an estimate from the eight-core run above. The coverage step takes 8,052
   CPU-seconds (the cache bench's instrumented build, the two instrumented
-  top-level builds and the 176 top-level runs), the mutants 4,506 (mostly
+  top-level builds and the top-level runs), the mutants 4,918 (mostly
   the seven rebuilds of the cache bench, because a one-line change alters
   most of its generated C++ and the shared precompiled header) and the
-  proofs 708. The mutant step now takes its unmutated runs from the
+  proofs 800. The mutant step now takes its unmutated runs from the
   coverage step (1,860 CPU-seconds less than the run before). Measured and
   not kept: ccache (no hit in a clean build), split C++ functions, object
   reuse across a mutant rebuild, -O0 mutants, and leaving the testbench out
