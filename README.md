@@ -318,16 +318,10 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_epoch_tables, which adds one cycle to the table access of each unit
   (design document, sections 3.7 and 6). The step loop latency of section
   3.9 of the design document is computed and was not measured again.
-- `make test` was not run as a whole after the registered fill head, token
-  index and statistics events, the done queue RAM and the RAM mapping
-  check. The unit tests of chf_bcache, chf_result, chf_epoch, chf_box,
-  chf_xform, the RAM wrappers and chf_fifo pass on their builds, and 36
-  top-level runs pass: 26 tests of the full build (among them `stress`,
-  `random` 3 with back-pressure, `commit_perf` in its short form and the five
-  protocol cases), 5 of the stripped build and 5 of the layout build, each
-  on seed 1 or the seed of `tests.list`. `make lint` and `make elab` are
-  clean, and `make formal`, `make coverage`, `make mutants` and `make perf`
-  were not run.
+- `make test` was not run on its own on the present tree. Its tests ran
+  instrumented in `make coverage` of the last `.ci/run` (258 passed), and
+  `make perf` ran on the full build of the tree before the priority turn's
+  last harness changes (7 of 7, every target met).
 - `make pnr` has completed for five of the 25 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
   negative slack at either corner, chf_regs with the present pin set-up and
