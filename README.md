@@ -320,8 +320,9 @@ Each line is a missed target, a check not yet run, or a known weakness.
   3.9 of the design document is computed and was not measured again.
 - `make test` was not run on its own on the present tree. Its tests ran
   instrumented in `make coverage` of the last `.ci/run` (258 passed), and
-  `make perf` ran on the full build of the tree before the priority turn's
-  last harness changes (7 of 7, every target met).
+  `make perf` ran on the full build with the present RTL logic, before
+  changes that touched only its properties (7 of 7, every target met), and
+  `make perf BUILD=layout` with the two failures listed above.
 - `make pnr` has completed for five of the 25 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
   negative slack at either corner, chf_regs with the present pin set-up and
