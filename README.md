@@ -271,19 +271,19 @@ Each line is a missed target, a check not yet run, or a known weakness.
   (interface specification, section 5.4), and the bound is proved only in
   part. `make formal` proves by k-induction that a starved ray takes the
   turn within as many turns as there are ray slots, that the holder has at
-  most one reservation, that no other ray allocates in the held set and
-  that the holder's records and reservation serve one lane. That every turn
-  ends, and with it the bound in cycles, is checked only in simulation.
-  The `decide` job proves on the brick side that a pass of the holder that
-  finds its indirection entry while the served lane's filled line is pinned
+  most one reservation, that no other ray allocates in the held set and that
+  the holder's records and reservation serve one lane. That every turn ends,
+  and with it the bound in cycles, is checked only in simulation. The
+  `decide` job proves on the brick side that a pass of the holder that finds
+  its indirection entry while the served lane's filled line is pinned
   decides the lane, but its pin stands for the waiters' pin in another
-  cluster, and the indirection side (an evicted indirection line and row
-  V6 below) is not proved (test plan, section 10.4). The holder checks of the RTL (`a_holder_out_of_mask`,
-  `a_served_beat_unforced` and the record checks) also run in simulation
-  only. W is 84,306,820 cycles in the full build and 15,382,212 in the
-  layout build, longer than any run, so the wait watchdogs cannot fire. The
-  longest turn seen by the cache bench is 3,779 cycles against T of
-  356,956 at its 400-cycle fills.
+  cluster, and the indirection side (an evicted indirection line and row V6
+  below) is not proved (test plan, section 10.4). The holder checks of the
+  RTL (`a_holder_out_of_mask`, `a_served_beat_unforced` and the record
+  checks) also run in simulation only. W is 84,306,820 cycles in the full
+  build and 15,382,212 in the layout build, longer than any run, so the wait
+  watchdogs cannot fire. The longest turn seen by the cache bench is 3,779
+  cycles against T of 356,956 at its 400-cycle fills.
 - A starved ray's turn can last without a bound while other rays'
   indirection fills return (design review, row V6). An indirection fill is
   written in the cycle after its beat arrives and is never held off, and
