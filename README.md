@@ -279,8 +279,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
   decides the lane, but its pin stands for the waiters' pin in another
   cluster, and the indirection side (an evicted indirection line and row V6
   below) is not proved (test plan, section 10.4). The holder checks of the
-  RTL (`a_holder_out_of_mask`, `a_served_beat_unforced` and the record
-  checks) also run in simulation only. W is 84,306,820 cycles in the full
+  RTL `a_holder_out_of_mask`, `a_holder_request_served` and the record
+  checks run in simulation only. W is 84,306,820 cycles in the full
   build and 15,382,212 in the layout build, longer than any run, so the wait
   watchdogs cannot fire. The longest turn seen by the cache bench is 3,779
   cycles against T of 356,956 at its 400-cycle fills.
