@@ -122,19 +122,14 @@ class chf_cache_turn_test extends chf_scene_test;
     budget = 6000000;
   endfunction
 
+  // The scenes of this test run at the default memory latency of 200 cycles
   function void bounds(output longint turn_bound, output longint wait_bound);
-    int rays;
-    rays = int'(env.config_word[8:0]);
-    if (rays <= 64) begin
-      turn_bound = 226140;
-      wait_bound = 15382212;
-    end else if (env.smooth) begin
-      turn_bound = 323996;
-      wait_bound = 84306820;
-    end else begin
-      turn_bound = 322197;
-      wait_bound = 83839080;
-    end
+    chf_turn_bound_pkg::turn_terms_t terms;
+    terms = chf_turn_bound_pkg::turn_terms(
+        int'(env.config_word[8:0]) + int'(env.config_word[24:22]),
+        chf_turn_bound_pkg::step_loop(env.smooth), 200);
+    turn_bound = terms.turn;
+    wait_bound = terms.wait_cycles;
   endfunction
 
   virtual task run();

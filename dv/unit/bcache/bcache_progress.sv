@@ -60,9 +60,7 @@ module bcache_progress
   localparam int IND_WAYS = CFG.ind_ways;
 
   // Priority turn bounds
-  localparam int STEP_LOOP = CFG.smooth_blend ? 107 : 100;
-  localparam int PICK_TO_ALLOCATE = 36;
-  localparam int BANK_BEAT_CYCLES = 3 * 16 * 16 + 36 * 16 + 2;
+  localparam int STEP_LOOP = chf_turn_bound_pkg::step_loop(CFG.smooth_blend);
 
   // A case that has not finished by then has hung, because every fill it
   // holds has returned long before
@@ -182,36 +180,14 @@ module bcache_progress
   // wait is counted from its step's first issue, or from the return of a
   // fill that the case holds for it, which is no later than its first
   // starved cycle.
-  int turn_bound;
-  int wait_bound;
+  longint turn_bound;
+  longint wait_bound;
 
   task automatic set_bounds(int latency);
-    int groups;
-    int ready_wait;
-    int loop;
-    int woken_pass;
-    int fill;
-    int error_free;
-    int unpin;
-    int mshr_wait;
-    int way_wait;
-    int own_fill;
-    int round;
-    int lane_rounds;
-    groups = (RAYS + 15) / 16;
-    ready_wait = 2 * (15 + 16 * (groups - 1)) + 32;
-    loop = STEP_LOOP + 1;
-    woken_pass = loop + ready_wait + PICK_TO_ALLOCATE;
-    fill = 4 + 2 * latency + BANK_BEAT_CYCLES;
-    error_free = 2 * loop + ready_wait + (RAYS - 1) + latency + 2;
-    unpin = 2 * woken_pass > error_free ? 2 * woken_pass : error_free;
-    mshr_wait = fill + unpin + 2 + 2 * woken_pass;
-    way_wait = fill + unpin + woken_pass;
-    own_fill = fill + woken_pass;
-    round = 2 * mshr_wait + way_wait + own_fill;
-    lane_rounds = woken_pass + 2 * round + mshr_wait + way_wait;
-    turn_bound = 8 * lane_rounds + loop;
-    wait_bound = RAYS * (turn_bound + 2 + (RAYS - 1));
+    chf_turn_bound_pkg::turn_terms_t terms;
+    terms = chf_turn_bound_pkg::turn_terms(RAYS, STEP_LOOP, latency);
+    turn_bound = terms.turn;
+    wait_bound = terms.wait_cycles;
   endtask
 
   int entry_slot    [int];
