@@ -59,4 +59,45 @@ module fv_cone
     end
   end
 
+  // ==========================================================================
+  // Covers
+  // ==========================================================================
+
+  // Front and write of the cone RAM
+  c_first_step :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_cone.front_valid && u_cone.front.first_step && u_cone.front.kind == PASS_STEP);
+
+  c_step_advances :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_cone.early_valid_q && u_cone.early_q.kind == PASS_STEP && !u_cone.early_q.lit &&
+          u_cone.early_q.t_after > u_cone.early_q.t);
+
+  c_step_lit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_cone.early_valid_q && u_cone.early_q.kind == PASS_STEP && u_cone.early_q.lit);
+
+  c_aperture_shrinks :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_cone.write_q && u_cone.write_entry_q.aperture < u_cone.aperture_entry_q);
+
+  c_aperture_kept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_cone.write_q && u_cone.write_entry_q.aperture == u_cone.aperture_entry_q);
+
+  // Write-back of t
+  c_writeback_advance :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_cone.writeback_valid_o && u_cone.writeback_o.action == WB_READY &&
+          u_cone.writeback_o.t > u_cone.t_entry_q);
+
+  c_writeback_lit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_cone.finish_valid_o && u_cone.finish_o.result.status == RAY_LIT &&
+          u_cone.finish_o.result.exit_t > u_cone.t_entry_q);
+
+  c_writeback_replay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_cone.writeback_valid_o && u_cone.writeback_o.action == WB_REPLAY);
+
 endmodule

@@ -258,4 +258,52 @@ module fv_epoch
   logic unused;
   assign unused = ^{commit_pending, current_seq, retire_valid, retire_seq, lookup_slot};
 
+  // ==========================================================================
+  // Covers
+  // ==========================================================================
+
+  // Epoch slots that held a ray since their last release
+  logic [SLOTS-1:0] served_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      served_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (ray_admit_i && ray_admit_epoch_i == epoch_t'(s)) served_q[s] <= 1'b1;
+        else if (u_epoch.release_pick[s]) served_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  c_commit_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_epoch.take && u_epoch.pending_q);
+
+  c_both_live :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_epoch.live_q == '1);
+
+  c_lookup_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_valid_i && lookup_state == EPOCH_STALLED);
+
+  c_lookup_future :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_valid_i && lookup_state == EPOCH_FUTURE);
+
+  c_tokens_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) token_done_valid_i && token_done.last);
+
+  c_ray_and_job :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rays_q[0] != '0 && jobs_q[0] != '0);
+
+  c_awaiting_lookup :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_epoch.superseded_q[0] && u_epoch.awaiting_lookup_q[0] != '0);
+
+  c_release_served :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_epoch.release_pick[0] && served_q[0]);
+
+  c_retire :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) retire_valid);
+
 endmodule

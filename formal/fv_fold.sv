@@ -147,4 +147,56 @@ module fv_fold
     assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q[s] != 2'd3);
   end
 
+  // ==========================================================================
+  // Covers
+  // ==========================================================================
+
+  // Slots whose replay ended incomplete again
+  logic [RAYS-1:0] replayed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replayed_q <= '0;
+    end else if (fold_valid) begin
+      replayed_q[fold_slot] <= fold.side.kind == PASS_REPLAY && !fold.complete;
+    end
+  end
+
+  c_step_complete :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fold_valid && fold.side.kind == PASS_STEP && fold.complete && !fold.error);
+
+  c_step_incomplete :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fold_valid && fold.side.kind == PASS_STEP && !fold.complete && fold.pending != '0);
+
+  c_replay_complete :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fold_valid && fold.side.kind == PASS_REPLAY && fold.complete && !fold.error);
+
+  c_replay_incomplete :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fold_valid && fold.side.kind == PASS_REPLAY && !fold.complete);
+
+  c_second_replay_complete :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fold_valid && fold.side.kind == PASS_REPLAY && fold.complete && replayed_q[fold_slot]);
+
+  c_second_pass_folds :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_fold.step_pass && !u_fold.first && u_fold.fold_now != '0);
+
+  c_every_lane_folds :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_fold.step_pass && u_fold.lane_fold == '1);
+
+  c_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fold_valid && fold.error);
+
+  c_park :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fold_valid && fold.park && !fold.complete);
+
+  c_finish :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fold_valid && fold.side.kind == PASS_FINISH);
+
 endmodule
