@@ -156,4 +156,181 @@ module fv_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       7'(u_sched.credits_q) + spent_q == 7'(DEPTH) && spent_q <= 7'(DEPTH));
 
+  // ==========================================================================
+  // t across the progress RAM
+  // ==========================================================================
+
+  // t and tmax of the last pass issued for each slot, and the t last written
+  // back for it. The ghost write follows the write enable of the progress RAM.
+  tpar_t            issued_t_q     [RAYS];
+  tpar_t            issued_tmax_q  [RAYS];
+  tpar_t            written_t_q    [RAYS];
+  logic  [RAYS-1:0] written_q;
+  logic             progress_write;
+  logic  [RAYS-1:0] in_range;
+
+  assign progress_write = writeback_valid_i && writeback_i.action != WB_DONE;
+
+  always_comb begin
+    for (int s = 0; s < RAYS; s++) in_range[s] = issued_t_q[s] <= issued_tmax_q[s];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      for (int s = 0; s < RAYS; s++) begin
+        issued_t_q[s]    <= '0;
+        issued_tmax_q[s] <= '0;
+        written_t_q[s]   <= '0;
+      end
+    end else begin
+      for (int s = 0; s < RAYS; s++) begin
+        if (issue_hot[s]) begin
+          issued_t_q[s]    <= issue.side.t;
+          issued_tmax_q[s] <= issue.side.tmax;
+        end
+        if (progress_write && writeback_i.slot[SLOT_BITS-1:0] == SLOT_BITS'(s)) begin
+          written_q[s]   <= 1'b1;
+          written_t_q[s] <= writeback_i.t;
+        end
+      end
+    end
+  end
+
+`ifdef FV_SCHED_T
+  // The cone returns t at least the pass's own t for a record that entered
+  // with t at most tmax (f_t_never_decreases of chf_cone)
+  always_comb begin
+    if (rst_ni && progress_write) begin
+      assume (!in_range[writeback_i.slot[SLOT_BITS-1:0]] ||
+          writeback_i.t >= issued_t_q[writeback_i.slot[SLOT_BITS-1:0]]);
+    end
+  end
+
+  // Progress RAM contents and its two read stages. An entry holds t above
+  // the pending mask.
+  localparam int unsigned T_LSB = CANDS;
+  localparam int unsigned T_MSB = T_LSB + $bits(tpar_t) - 1;
+
+  tpar_t                 memory_t     [RAYS];
+  tpar_t                 first_read_t;
+  logic  [SLOT_BITS-1:0] issue_slot;
+
+  assign issue_slot = issue.side.slot[SLOT_BITS-1:0];
+
+  always_comb begin
+    for (int s = 0; s < RAYS; s++) begin
+      memory_t[s] = u_sched.u_progress_ram.g_flops.memory[s][T_MSB:T_LSB];
+    end
+    first_read_t = u_sched.u_progress_ram.g_flops.read_q[T_MSB:T_LSB];
+  end
+
+  for (genvar s = 0; s < RAYS; s++) begin : g_slot_t
+    l_t_memory :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !written_q[s] || memory_t[s] == written_t_q[s]);
+
+    l_t_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !u_sched.ray_open_q[s] || u_sched.first_q[s] || written_q[s]);
+
+    l_t_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !u_sched.ray_open_q[s] || u_sched.first_q[s] || !in_range[s] ||
+        written_t_q[s] >= issued_t_q[s]);
+  end
+
+  l_t_first_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_sched.pick_stage && !u_sched.first_q[u_sched.pick_read.slot] &&
+        first_read_t != written_t_q[u_sched.pick_read.slot]));
+
+  l_t_side_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(u_sched.side_stage && !u_sched.read_side.first_step &&
+        u_sched.progress_read.t != written_t_q[u_sched.read_side.slot]));
+
+  // A pass after a READY write-back issues the t last written for its slot
+  p_t_read_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(issue_hot != '0 && !issue.side.first_step && issue.side.t != written_t_q[issue_slot]));
+
+  // t of a pass is never below that of the slot's pass before it
+  p_t_never_decreases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(issue_hot != '0 && !issue.side.first_step && in_range[issue_slot] &&
+        issue.side.t < issued_t_q[issue_slot]));
+`endif
+
+  // ==========================================================================
+  // Covers
+  // ==========================================================================
+
+  localparam logic [2:0] SLOT_PARKED = 3'd3;
+
+  logic [RAYS-1:0] used_q;
+  logic [RAYS-1:0] parked;
+  logic [RAYS-1:0] woken;
+
+  always_comb begin
+    for (int s = 0; s < RAYS; s++) parked[s] = u_sched.state_q[s] == SLOT_PARKED;
+  end
+
+  assign woken = wake_valid_i ? wake_mask_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      used_q <= used_q | free_hot;
+    end
+  end
+
+  // Picks of every kind
+  c_first_step :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid && issue.side.kind == PASS_STEP && issue.side.first_step);
+
+  c_next_step :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid && issue.side.kind == PASS_STEP && !issue.side.first_step);
+
+  c_replay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid && issue.side.kind == PASS_REPLAY);
+
+  c_finish_admitted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid && issue.side.kind == PASS_FINISH && issue.side.finish_status != RAY_ABORTED);
+
+  c_finish_aborted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid && issue.side.kind == PASS_FINISH && issue.side.finish_status == RAY_ABORTED);
+
+  c_token :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid && issue.side.kind == PASS_TOKEN);
+
+  // Wake-ups and slot use
+  c_parked_woken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (parked & woken) != '0);
+
+  c_wake_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      writeback_valid_i && writeback_i.action == WB_PARK &&
+          u_sched.wake_q[writeback_i.slot[SLOT_BITS-1:0]]);
+
+  c_all_open :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_sched.ray_open_q == '1);
+
+  c_slot_reused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_write_i && used_q[slot_record_i.side.slot[SLOT_BITS-1:0]]);
+
+  // Read of the progress RAM
+  c_t_advanced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid && issue.side.kind == PASS_STEP && !issue.side.first_step &&
+          issue.side.t > issued_t_q[issue.side.slot[SLOT_BITS-1:0]]);
+
 endmodule
