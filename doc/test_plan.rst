@@ -1279,16 +1279,17 @@ help k-induction close.
 ------------
 
 The following table lists the proofs. Times are the wall-clock seconds of
-each job and, in parentheses, its processor seconds. The rows of the brick
-cache were measured on this tree with each job run alone by the commands of
-``scripts/formal.sh``, on a shared machine at a load average of about 14.
-The other rows come from the last complete ``make formal FORMAL_JOBS=3`` at
-a load average of about 20 and were not run again on this tree.
+each job and, in parentheses, its processor seconds. The rows of the epoch
+table, the scheduler, the fold and the cone were measured on this tree by
+``scripts/formal.sh`` with ``JOBS`` set to 1 or 2, on a shared machine at a
+load average between 16 and 22. The rows of the brick cache come from an earlier
+run of each job alone, at a load average of about 14, and were not run
+again.
 
 ======================================== ============================= =========== ================= ====== ========
 Property                                 Cluster (job)                 Engine      Depth             Result Time
 ======================================== ============================= =========== ================= ====== ========
-No slot released with a reference        chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass   11 (6)
+No slot released with a reference        chf_epoch (``epoch``)         smtbmc      k-induction, 8,   pass   16 (5)
 (``f_release_unreferenced``), a slot                                   yices       full proof
 with references stays live
 (``f_referenced_live``,
@@ -1302,7 +1303,7 @@ time, never of a live epoch                                            yices    
 (``f_retire_in_sequence``,
 ``f_live_unretired``,
 ``f_retire_behind_current``)
-Every pass belongs to an admitted ray    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass   145 (93)
+Every pass belongs to an admitted ray    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass   251 (107)
 without a result and is its only pass                                  yices       full proof
 in flight, one DONE write-back per
 admission, a slot offered again only
@@ -1322,20 +1323,26 @@ flags, and the issued record carries it
 A wake-up is never lost, and a parked    chf_rayq_sched (``sched``)    smtbmc      k-induction, 8,   pass
 ray is ready the cycle after it                                        yices       full proof
 (``f_wake_not_lost``, ``f_wake_held``)
-Each candidate of a step is folded at    chf_fold (``fold``)           abc pdr     full proof        pass   187 (126)
+A pass after a READY write-back issues   chf_rayq_sched (``sched_t``)  smtbmc      k-induction, 4,   pass   196 (46)
+the t last written back for its slot                                   yices       full proof
+(``p_t_read_back``), and no pass issues
+a t below that of the slot's pass before
+it, if that pass was issued with t at
+most tmax (``p_t_never_decreases``)
+Each candidate of a step is folded at    chf_fold (``fold``)           abc pdr     full proof        pass   748 (183)
 most once, only if selected, and a
 complete step has folded all of them;
 the pending mask is the selected
 candidates not yet folded
 (``f_fold_once``, ``f_fold_selected``,
 ``f_fold_complete``, ``f_fold_pending``)
-The aperture written for the next step   chf_cone, arithmetic cut      smtbmc      k-induction, 8,   pass   5 (1)
+The aperture written for the next step   chf_cone, arithmetic cut      smtbmc      k-induction, 8,   pass   7 (2)
 never exceeds the step's own, a first    (``cone_step``)               yices       full proof
 step starts at 1.0, and t after a step
 that continues is at least t
 (``f_aperture_never_increases``,
 ``f_first_aperture``, ``f_early_t``)
-t written back is never below the        chf_cone, arithmetic cut      smtbmc      BMC, 64 cycles    pass   80 (52)
+t written back is never below the        chf_cone, arithmetic cut      smtbmc      BMC, 64 cycles    pass   124 (42)
 step's t (``f_t_never_decreases`` and    (``cone_t``)                  yices       from reset
 the stage checks ``f_middle_t`` to
 ``f_last_t``)
@@ -1429,28 +1436,84 @@ cycle of the served lane                 chf_bcache_fill (``decide``)  yices    
 The waiters job now also holds the turn and the wait records
 (``chf_bcache_turn`` and ``chf_bcache_records`` sit inside
 ``chf_bcache_waiters``), and it takes the most processor time of the jobs.
-The three cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
-cover statements within 3 steps in 2 s (1), ``waiters_cover`` (depth 24,
-bitwuzla) reaches its 14 within 13 steps in 125 s (123), and
-``decide_cover`` (depth 12, yices) reaches its 10 within 6 steps in 25 s
-(13). Among them, ``c_served_wait``, ``c_decide_keep`` and
-``c_hold_error_end`` reach the cases that ``f_served_wait_kept``,
-``f_decided_record_stays`` and ``f_hold_error_end`` constrain. A complete
-``make formal`` was not run on this tree. The t property of the cone is bounded
-because k-induction through the 46-cycle pipeline, whose longest side-band
-delay sits on a RAM, did not finish within ten minutes. The depth of 64
-cycles covers the reset and a full pass of the pipeline with a new record in
-every cycle. The waiters job runs on bitwuzla because yices took more than
-five minutes for step 7 of the base case. The ``decide`` row and
-``decide_cover`` were run alone by ``scripts/formal.sh decide decide_cover``
-at a load average of about 19.
+``sched_t`` closes at depth 4. Its lemmas (``l_t_*``) tie the progress RAM,
+its two read stages and the issued record to the harness's copy of the last
+write-back of each slot.
+
+The following table lists the cover jobs. Each one reads the harness of its
+proof and passes only when every cover statement of the harness is reached.
+The step column gives the step in which the last cover was reached, and
+times are given as for the proofs.
+
+=================== =============== ===== ====== ==== ====== =========
+Job                 Engine          Depth Covers Step Result Time
+=================== =============== ===== ====== ==== ====== =========
+``mshr_cover``      smtbmc yices    16    2      3    pass   2 (1)
+``waiters_cover``   smtbmc bitwuzla 24    14     13   pass   125 (123)
+``decide_cover``    smtbmc yices    12    10     6    pass   25 (13)
+``cone_step_cover`` smtbmc yices    52    5      48   pass   176 (46)
+``cone_t_cover``    smtbmc yices    52    3      48   pass   105 (49)
+``epoch_cover``     smtbmc yices    42    9      39   pass   74 (27)
+``fold_cover``      smtbmc yices    28    10     25   pass   92 (40)
+``sched_cover``     smtbmc yices    16    11     13   pass   153 (61)
+=================== =============== ===== ====== ==== ====== =========
+
+The first three rows were not run again on this tree. Among them,
+``c_served_wait``, ``c_decide_keep`` and ``c_hold_error_end`` reach the
+cases that ``f_served_wait_kept``, ``f_decided_record_stays`` and
+``f_hold_error_end`` constrain.
+
+The new cover jobs reach the following cases:
+
+* ``cone_step_cover``, a first step, a step that advances t and one that
+  ends LIT, both at the stage of ``f_early_t``, and an aperture written to
+  the cone RAM that shrinks and one that is kept;
+* ``cone_t_cover``, at the write-back, a READY step that moved t, a LIT
+  finish whose exit t lies above the step's t, and a replay;
+* ``epoch_cover``, both slots live, a stalled and a future lookup, a ray and
+  a job bound to one epoch, a superseded epoch still awaiting lookups, the
+  release of an epoch that held a ray, a retirement, and a COMMIT held until
+  a slot frees;
+* ``fold_cover``, a complete and an incomplete step, a second pass that
+  folds, every lane folding in one pass, an error, a park, a FINISH pass, a
+  replay that completes the step or leaves it incomplete again, and a second
+  replay that completes it;
+* ``sched_cover``, a pick of every kind (first step, next step, replay,
+  FINISH of a ray whose result was set at admission and of an aborted job,
+  copy token), a parked ray woken, a wake-up held across a PARK write-back,
+  every slot open, a slot admitted again after its free, and a next step
+  whose t read back lies above the t of the slot's pass before it.
+
+The two cone jobs read one harness and keep their own covers with
+``chformal``. A write-back cover lies 48 steps after reset and costs about
+12 processor seconds, so ``cone_t_cover`` keeps three. A first version with
+five more (SHADOW, STEP_LIMIT and ABORTED finishes, a PARK write-back and
+write-backs in consecutive cycles) reached all eight in 121 processor
+seconds. In the same way, ``sched_cover`` leaves out the pass FIFO running
+out of credits and a replay that reads the t of a REPLAY write-back. Both
+need 19 steps, and a run with them and without VCD traces reached all 13
+covers in 84 processor seconds. The COMMIT held in ``epoch_cover`` takes 39
+steps, because the 16 copy tokens of a commit must finish before the next
+COMMIT is accepted. The fold and scheduler cover jobs run ``memory_map``
+before ``prep``, because their flop RAMs as solver arrays made the scheduler
+job several times slower. In the cone jobs the same pass made each step
+slower, so they keep the arrays.
+
+A complete ``make formal`` was not run on this tree. The t property of the
+cone is bounded because k-induction through the 46-cycle pipeline, whose
+longest side-band delay sits on a RAM, did not finish within ten minutes.
+The depth of 64 cycles covers the reset and a full pass of the pipeline with
+a new record in every cycle. The waiters job runs on bitwuzla because yices
+took more than five minutes for step 7 of the base case. The ``decide`` row
+and ``decide_cover`` were run alone by ``scripts/formal.sh decide
+decide_cover`` at a load average of about 19.
 
 10.3 Assumptions
 ----------------
 
 The following table gives what each harness assumes of the unit's inputs.
 Every harness asserts reset in the first cycle, and except for the cone it
-leaves reset free afterwards.
+leaves reset free afterwards. A cover job keeps the assumptions of its proof.
 
 =========== ===================================================================
 Job         Assumptions
@@ -1465,6 +1528,14 @@ sched       Admission into a free slot of the build. Every issued pass returns
             one write-back, a free follows a DONE write-back, and credits come
             back only for passes issued. Copy tokens, wake-ups and aborts are
             free.
+sched_t     As for sched. A write-back that leaves the ray in its slot carries
+            a t at least that of the slot's pass in flight, if that pass was
+            issued with t at most tmax, which is what ``f_t_never_decreases``
+            of the cone proves. The properties and lemmas that the sched job
+            proves are taken as assumptions. ``sched_cover`` also reads the
+            harness with ``FV_SCHED_T`` defined and runs under the added
+            write-back assumption, so its covers are also reached under the
+            assumptions of sched.
 fold        Passes of a group are consecutive, of one slot and one kind, and
             lanes of a pass name distinct candidates. A step starts for a slot
             with no group in the fold and no replay owed, and a replay starts
@@ -1513,17 +1584,29 @@ waiters     MSHRs are allocated when idle, at most one per cycle, then filled
 
 The proofs hold per unit under the assumptions above. They do not cover the
 reads of the lane tables and the brick cache by epoch slot beyond the pass
-records, and the monotonic t and aperture are proved for each step, so the
-claim across steps also needs the cone RAM and the t RAM to return what was
-last written for the slot, which the simulation checks of chf_rayq_sched
-cover. The admission epoch of a pass is proved through the flop model of the
+records. The monotonic t and aperture are proved in the cone for each step.
+The cone RAM holds the aperture, the last distance, its reciprocal and the
+step count, but not t. The cone writes t back to the progress RAM of
+chf_rayq_sched, which returns it for the slot's next pass, and ``sched_t``
+proves that link by k-induction at 8 rays. With the write-back assumption
+of ``sched_t`` removed, its induction fails at ``l_t_order``. The claims
+across steps still rest on three links that are not proved together:
+
+* the cone's own half of the t claim (``f_t_never_decreases``), which is
+  bounded at 64 cycles (``cone_t``);
+* the pass records from chf_box to chf_fold, which carry t and tmax of the
+  issue unchanged to the cone;
+* the cone RAM, which must return the aperture last written for the slot,
+  and which the unit testbench of chf_cone checks against its model of the
+  stored entry.
+
+The admission epoch of a pass is proved through the flop model of the
 static RAM, so the macro mapping of the full build relies on the RAM
-wrapper's own tests. The cover jobs ``mshr_cover``, ``waiters_cover`` and
-``decide_cover`` show that the assumptions of those three harnesses can be
-met, because every cover statement of their clusters is reached. The other
-harnesses have no cover job. The reach of three properties was checked by
-hand. ``f_way_exclusive`` fails within four cycles once the way assumption
-of the indirection request is removed. On a copy of the RTL in which the
+wrapper's own tests. Every harness has a cover job, and every cover
+statement is reached (section 10.2), so the assumptions of each harness can
+be met. The reach of three properties was checked by hand.
+``f_way_exclusive`` fails within four cycles once the way assumption of the
+indirection request is removed. On a copy of the RTL in which the
 fill unit counts a wait in the cycle before the served lane's bank read,
 ``f_served_beat_unforced`` and ``f_served_decided`` fail at step 6, and on a
 copy whose victim choice ignores the held mask, ``l_pin_line`` fails at
