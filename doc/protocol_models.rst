@@ -37,6 +37,14 @@ run marks the admitted rays aborted and wakes the parked ones, and each of
 them then issues a finish pass. A ray that finishes by an error line or a
 finish pass frees its slot, and a new ray takes it.
 
+Traffic can stop in any state. After the stop no ray is admitted and no new
+step is issued, invalidates and the abort are no longer sent, and the rays
+finish the steps in hand. A ray whose step is done leaves its slot. Traffic
+resumes once no ray and no MSHR is in use. A run can also limit the steps
+that each ray slot starts (``STEP_LIMIT``), counted across the rays that
+take the slot. A slot that has used its steps is not admitted again, and
+its ray leaves once its last step is done.
+
 The starved flag, the turn, the holder's request, the hold and the kept
 records follow the design document, section 7.5. A way given back in the
 held set wakes only the holder, and one given back elsewhere wakes the way
@@ -77,7 +85,9 @@ reserved for the holder, the replacement of the holder's record by its
 served lane's wait (``RECORD_REPLACED``), and the limit of one replay group
 on a kept pin (``REPLAY_KEEP_ONCE``). The run without the hold has five
 slots, so that a third brick of set 0 lets another ray take the way
-again.
+again. The request taken on its edge is also run with the drain check,
+one step per ray slot and without the invariant that names the missed MSHR
+(``MISSED_CHECK``), so that only the drain check can stop it.
 
 1.2 Pipeline model
 ------------------
@@ -107,11 +117,12 @@ holds a ray.
 ====================
 
 The following table gives the runs of ``make model``. The four-ray run is
-the size at which two sets, two MSHRs and four rays meet, and it does not
-finish inside the limit of section 4, so it is searched to a fixed depth.
-The two-ray run is searched to the end. The runs with a part of the rule
-taken out use two rays, which is enough for each fault, and stop at their
-counterexample.
+the size at which two sets, two MSHRs and four rays meet. It is searched to
+the end on one thread with the drain check and the covers, which fits inside
+the limit of section 4 only with one step per ray slot and without the abort
+and the invalidate. The two-ray run keeps every event and is searched to the
+end without the drain check. The runs with a part of the rule taken out use
+two rays, which is enough for each fault, and stop at their counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +139,8 @@ counterexample.
      - 2
      - 3
      - 2 x 1
-     - error fills, one abort, depth 12, no drain check, no covers
+     - error fills, one step per ray slot, no invalidate, no abort, drain
+       check
    * - chf_cache_protocol, two rays
      - 2
      - 2
@@ -177,6 +189,13 @@ counterexample.
      - 3
      - 2 x 1
      - hit replays, pin kept through every replay group
+   * - chf_cache_protocol, edge drain
+     - 2
+     - 2
+     - 3
+     - 2 x 1
+     - holder's request taken on its rising edge, one step per ray slot,
+       drain check, no missed-MSHR invariant, no deadlock detection
    * - chf_cache_pipeline
      - 2
      - 2
@@ -213,11 +232,21 @@ The message model leaves out the following:
 - The release of an unused reservation at the group's return. It is
   released at the lookup, which only allows more orders. The holder's
   request is therefore set again only by a later lookup, as in the design.
-- The drain check in the four-ray and two-ray runs, and the covers in the
-  four-ray run. With the drain check the two-ray run passed 2.4 million
-  states in 300 s without finishing (1.6 million without error fills), and
-  the four-ray run cannot reach every cover at its depth. Liveness is
-  therefore not checked in ``make model``.
+- In the four-ray run, a second step of a ray slot and a new ray in a slot
+  freed by an error line. No slot can therefore take the turn twice there,
+  and the bound of one turn of each other slot over a starved ray is only
+  checked at two rays. The invalidate, poisoned MSHRs and the abort are
+  also checked only at two rays. The four-ray searches that were tried
+  and did not finish are listed in section 4.
+- The drain check in the two-ray and other-lane runs. rumur proves a
+  liveness property after the last state is found by expanding every state
+  that has not yet met it again, until no more is learnt, and at two rays
+  with every event this does not fit inside the limit. An earlier two-ray
+  run with the drain check passed 2.4 million states in 300 s without
+  finishing.
+- Unfair orders in the drain. The drain check requires that some order of
+  the messages empties the unit from every state after the stop, so a ray
+  that only a repeated order of the picks keeps waiting is not found by it.
 - Three rays. A three-ray run without error fills, abort and drain check
   passed 820,000 states in 150 s without finishing.
 
@@ -306,38 +335,44 @@ at least once.
        the last invalidate of a line that it waits on or pins.
      - Invariant, assertion
      - Message model
-   * - Deadlock
+   * - Drain
      - The whole unit can drain to no ray and no MSHR in use from every
-       state. No state is stuck.
+       state. In the message model this is required of every state after
+       traffic stops, which the stop can enter from any state. No state is
+       stuck.
      - Liveness, deadlock
-     - Pipeline model
+     - Pipeline model, four-ray and edge-drain runs of the message model
    * - Reachability
      - Each race and each state of the turn named in the design happens at
        least once (for example the holder parked on its held set, the holder
        reserved ahead of a full-file waiter, a ray blocked by the hold).
      - Cover
-     - Both, two-ray run of the message model
+     - Both, four-ray, two-ray and other-lane runs of the message model
 
 4 Running and results
 =====================
 
 ``make model`` at the top level calls ``make -C model``, which generates each
 verifier with rumur into build/model/, compiles it with ``gcc -O2 -mcx16`` and
-runs it with two threads (``THREADS``). The targets ``protocol`` (the nine
-message model runs) and ``pipeline`` run one model, and each run has a
-target of its own (for example ``protocol-two-ray``). A run fails on any
-error, deadlock, unmet liveness property or unhit cover, on a missing rumur,
-and when it passes the 300 s limit. The runs with a part of the rule taken
-out instead fail unless the verifier stops on the property that their
-section 6 entry names. The four-ray run is generated with ``--bound 12``
-(``FOUR_RAY_DEPTH``), so it checks every state within 12 steps of the start
-and no deeper.
+runs it with two threads (``THREADS``), except the four-ray run, which
+always uses one. The targets ``protocol`` (the ten message model runs) and
+``pipeline`` run one model, and each run has a target of its own (for
+example ``protocol-four-ray``). A run fails on any error, deadlock, unmet
+liveness property or unhit cover, on a missing rumur, and when it passes
+the 300 s limit. The runs with a part of the rule taken out instead fail
+unless the verifier stops on the property that their section 6 entry
+names, which for the edge-drain run is the liveness property. That run is
+generated with ``--deadlock-detection off``, because its hang is a state in
+which no rule can fire, which the deadlock check would otherwise report
+first.
 
-The results below were measured with ``make -C model THREADS=1`` on an
-8-thread host with rumur 2025.02.02, while other jobs loaded it to about 11
-runnable threads. The whole target took 11 min 9 s with generation and
-compilation. Each run has one invalidate (``INVALIDATE_LIMIT``) and at most
-one abort, except the loose-hold run, which has neither.
+The results below were measured with ``make model`` on an 8-thread host
+with rumur 2025.02.02, while other jobs loaded it to between 14 and 28
+runnable threads. The whole target took 16 min 35 s, of which 5 min 42 s
+went to generation and compilation. The edge-drain run was changed after
+that run, and its figures are from a run of its own target. Each run has
+one invalidate (``INVALIDATE_LIMIT``) and at most one abort, except the
+four-ray and loose-hold runs, which have neither.
 
 .. list-table::
    :header-rows: 1
@@ -349,60 +384,119 @@ one abort, except the loose-hold run, which has neither.
      - Run time
      - Result
    * - chf_cache_protocol, four rays
-     - 391,637
-     - 1,484,670
-     - 57 s
-     - No error to depth 12
+     - 443,030
+     - 1,933,883
+     - 142 s
+     - No error
    * - chf_cache_protocol, two rays
      - 760,535
      - 3,332,908
-     - 65 s
+     - 78 s
      - No error
    * - chf_cache_protocol, other lane
      - 1,504,677
      - 6,805,980
-     - 122 s
+     - 246 s
      - No error
    * - chf_cache_protocol, old flag
-     - 161,706
-     - 626,194
-     - 11 s
+     - 156,874
+     - 606,966
+     - 15 s
      - Passed over twice (section 6.10)
    * - chf_cache_protocol, loose hold
-     - 184,909
-     - 558,262
-     - 20 s
+     - 176,238
+     - 528,576
+     - 23 s
      - Pass bound exceeded (section 6.11)
    * - chf_cache_protocol, no priority
-     - 25,361
-     - 89,387
-     - 3 s
+     - 15,474
+     - 51,805
+     - 1 s
      - Reserved past the holder (section 6.12)
    * - chf_cache_protocol, edge request
-     - 4,193
-     - 12,714
-     - 1 s
+     - 1,580
+     - 4,115
+     - 0 s
      - Free MSHR missed by the request (section 6.13)
    * - chf_cache_protocol, old record
-     - 50,837
-     - 176,690
-     - 6 s
+     - 43,784
+     - 149,782
+     - 4 s
      - Served lane's fill without the holder (section 6.14)
    * - chf_cache_protocol, replay pin
-     - 6,105
-     - 18,869
+     - 2,403
+     - 6,463
      - 1 s
      - Pin past two groups (section 6.15)
+   * - chf_cache_protocol, edge drain
+     - 96,149
+     - 364,656
+     - 15 s
+     - Unit cannot drain (section 6.16)
    * - chf_cache_pipeline
      - 130,464
      - 444,387
-     - 160 s
+     - 121 s
      - No error
+
+The four-ray run found no error in the model as written, after traffic
+stops or before, and hit every cover. Run on its own, it took between
+116 s and 203 s with the load, and 170 s with the liveness property
+required of every state instead of the drain states only. Its margin to
+the 300 s limit is therefore small on a loaded host. The four-ray searches in the table below were
+tried on one thread and stopped by hand, with the drain check in an earlier
+form that let rays start steps after the stop. Each was still growing its
+queue, so none is near the end of its search.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 12 12 12
+
+   * - Steps per slot
+     - Events
+     - States
+     - Time
+     - Queued
+   * - no limit
+     - every event
+     - 440,000
+     - 40 s
+     - 257,122
+   * - no limit
+     - no error fill, abort or invalidate
+     - 900,000
+     - 154 s
+     - 259,050
+   * - 1
+     - every event
+     - 440,000
+     - 103 s
+     - 257,853
+   * - 2
+     - every event
+     - 440,000
+     - 101 s
+     - 279,817
+   * - 2
+     - no error fill, abort or invalidate
+     - 270,000
+     - 71 s
+     - 121,080
+   * - 1
+     - invalidate, no error fill or abort
+     - 870,000
+     - 219 s
+     - 250,967
+   * - 1
+     - abort, no error fill or invalidate
+     - 360,000
+     - 93 s
+     - 135,205
 
 Each run with a part of the rule taken out stops at its counterexample, so
 its figures are those explored until then. With one thread the search is
-breadth first and stops on a shortest trace (19, 33, 13, 9, 14 and 9 steps
-for the runs of sections 6.10 to 6.15). With more threads the trace can
+breadth first and stops on a shortest trace (19, 33, 13, 9, 14, 9 and 16
+steps for the runs of sections 6.10 to 6.16). With more threads the trace can
 differ from run to run, and sections 6.10 to 6.13 give traces of earlier
 two-thread runs. The message model found no fault in
 the rule as written in the design document, section 7.5. Writing it showed
@@ -641,7 +735,7 @@ to be driven by a directed top-level test that reproduces the trace and
 checks the rule that fixed it. Rays are A, B, C and D, slots s0 to s2, MSHRs
 M0 and M1. Sections 6.1 to 6.9 were found by earlier versions of the models
 (one set, two ray slots and, for section 6.8, groups of two passes) and
-still hold for the present rule. Sections 6.10 to 6.15 are the runs of
+still hold for the present rule. Sections 6.10 to 6.16 are the runs of
 section 2 with a part of the priority turn taken out.
 
 6.1 C1, reservation kept by a freed ray slot
@@ -956,3 +1050,30 @@ ends at B's second group. The test holds a line for the holder's held set
 through a ray whose hit lane is displaced by a forced fill beat in every
 group, and checks that the way is given back to the holder within two
 groups of that ray.
+
+6.16 Holder's request taken on its edge, found by the drain
+-----------------------------------------------------------
+
+Two-ray run with one step per ray slot, ``REQUEST_LEVEL`` false, the drain
+check, ``MISSED_CHECK`` false and no deadlock detection, liveness property
+"unit drains", 16 steps to the state that cannot drain.
+
+1. B misses s0 and allocates M1. s0 is invalidated, which poisons M1 with
+   its read outstanding and wakes B, and B misses s0 again and allocates
+   M0.
+2. A looks up s2 and finds the file full, because M1 is poisoned and M0 is
+   live. A joins the full-file mask and is starved.
+3. M1's dropped fill returns and M1 frees. M0's fill returns with an error
+   and wakes B. Neither MSHR is reserved for A yet.
+4. B hits its error line and finishes, which frees M0. B's slot has used
+   its step and is not admitted again.
+5. The turn goes to A, and its full-file bit becomes its request. The
+   request rises with both MSHRs already free, so both are missed.
+6. A looks up s2 again. No ray may allocate while the request is set, so A
+   finds the file full and parks.
+7. Traffic stops. Both MSHRs stay free and missed, and A is never woken.
+
+With the request as a level, M1 is reserved for A at step 5. With the
+invariant of section 6.13 in the run, the same order stops at the turn
+pick, and with deadlock detection the state after the stop is reported as
+a deadlock. The test is that of section 6.13.

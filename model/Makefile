@@ -19,14 +19,13 @@ EDGE      := $(BUILD_DIR)/chf_cache_protocol_edge_request
 LANES     := $(BUILD_DIR)/chf_cache_protocol_other_lane
 OLD_REC   := $(BUILD_DIR)/chf_cache_protocol_old_record
 REPLAY    := $(BUILD_DIR)/chf_cache_protocol_replay_pin
+EDGE_HANG := $(BUILD_DIR)/chf_cache_protocol_edge_drain
 PIPELINE  := $(BUILD_DIR)/chf_cache_pipeline
-
-# Search depth of the four-ray run, which does not finish inside the limit
-FOUR_RAY_DEPTH ?= 12
 
 PROTOCOL_RUNS := protocol-four-ray protocol-two-ray protocol-old-flag \
                  protocol-loose-hold protocol-no-priority protocol-edge-request \
-                 protocol-other-lane protocol-old-record protocol-replay-pin
+                 protocol-other-lane protocol-old-record protocol-replay-pin \
+                 protocol-edge-drain
 
 .PHONY: all protocol $(PROTOCOL_RUNS) pipeline clean
 
@@ -61,16 +60,17 @@ $(BUILD_DIR)/%.c: %.m
 $(BUILD_DIR)/%.c: $(BUILD_DIR)/%.m
 	$(generate)
 
-# The four-ray run is searched to a fixed depth, so it checks no cover and
-# no drain
-$(BUILD_DIR)/chf_cache_protocol.c: RUMUR_FLAGS = --bound $(FOUR_RAY_DEPTH)
+# Four rays with one step per ray slot, searched to the end on one thread
+# with the drain check. The abort and the invalidate are left out, because
+# with either of them the search does not finish inside the limit.
+$(BUILD_DIR)/chf_cache_protocol.c: THREADS = 1
 $(BUILD_DIR)/chf_cache_protocol.m: chf_cache_protocol.m Makefile
-	$(call variant,COVERS:false DRAIN_CHECK:false)
+	$(call variant,STEP_LIMIT:1 ABORT_ONCE:false INVALIDATES:false)
 
 $(BUILD_DIR)/chf_cache_protocol.c: $(BUILD_DIR)/chf_cache_protocol.m
 	$(generate)
 
-# Two rays with every event, searched to the end with the drain check
+# Two rays with every event, searched to the end without the drain check
 $(TWO_RAY).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 DRAIN_CHECK:false)
 
@@ -107,7 +107,15 @@ $(OLD_REC).m: chf_cache_protocol.m Makefile
 $(REPLAY).m: chf_cache_protocol.m Makefile
 	$(call variant,RAY_COUNT:2 HIT_REPLAY:true REPLAY_KEEP_ONCE:false COVERS:false DRAIN_CHECK:false)
 
-$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(EDGE) $(LANES) $(OLD_REC) $(REPLAY) $(PIPELINE): %: %.c
+# The edge request again, with the drain check and without the invariant
+# that names the missed MSHR. Deadlock detection is turned off, because the
+# hang is a stuck state that it would report first, and the run must show
+# that the liveness property fails.
+$(BUILD_DIR)/chf_cache_protocol_edge_drain.c: RUMUR_FLAGS = --deadlock-detection off
+$(EDGE_HANG).m: chf_cache_protocol.m Makefile
+	$(call variant,RAY_COUNT:2 STEP_LIMIT:1 REQUEST_LEVEL:false MISSED_CHECK:false COVERS:false)
+
+$(PROTOCOL) $(TWO_RAY) $(OLD_FLAG) $(LOOSE) $(NO_FIRST) $(EDGE) $(LANES) $(OLD_REC) $(REPLAY) $(EDGE_HANG) $(PIPELINE): %: %.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread
 
 # ----------------------------------------------------------------------------
@@ -172,6 +180,9 @@ protocol-old-record: $(OLD_REC)
 
 protocol-replay-pin: $(REPLAY)
 	$(call run_failing_model,filled line pinned past two groups of its waiter)
+
+protocol-edge-drain: $(EDGE_HANG)
+	$(call run_failing_model,liveness property .unit drains. violated)
 
 pipeline: $(PIPELINE)
 	$(run_model)

@@ -40,8 +40,17 @@ const
   -- a run without a limit does not finish inside the time limit.
   INVALIDATE_LIMIT : 1;
 
+  -- Steps that each ray slot starts in a run, across the rays that take
+  -- it, or 0 for no limit. After the last one the slot is not admitted
+  -- again and its ray leaves once its step is done.
+  STEP_LIMIT : 0;
+
   -- A run bounded in depth cannot reach every cover, so it checks none
   COVERS : true;
+
+  -- The invariant on a free MSHR missed by the holder's request is left out
+  -- only to show that the drain check alone finds the edge request
+  MISSED_CHECK : true;
 
 type
   ray_t  : scalarset(RAY_COUNT);
@@ -50,6 +59,7 @@ type
   set_t  : 0 .. SET_COUNT - 1;
   pass_count_t : 0 .. TURN_PASS_LIMIT + 1;
   pin_count_t  : 0 .. 3;
+  step_count_t : 0 .. STEP_LIMIT;
 
   ray_state_t  : enum { RAY_FREE, RAY_READY, RAY_FLIGHT, RAY_PARKED };
   pass_t       : enum { PASS_LOOKUP, PASS_HIT, PASS_WAIT, PASS_ERROR, PASS_FINISH };
@@ -73,6 +83,7 @@ type
     waiting : boolean;
     replay  : boolean;
     pins    : pin_count_t;
+    steps   : step_count_t;
     seen    : array [ray_t] of boolean;
     took    : array [ray_t] of boolean;
   end;
@@ -210,12 +221,18 @@ begin
          forall p : ray_t do (p != q & ray[p].starved) -> !ray[p].seen[q] end;
 end;
 
+function steps_left(r : ray_t) : boolean;
+begin
+  return STEP_LIMIT = 0 | ray[r].steps < STEP_LIMIT;
+end;
+
 -- A new step picks its candidate's slot, a replay keeps it. The issue and
 -- the lookup are one step, because nothing that the cache keeps changes
 -- between them that cannot also change after the lookup.
 function issuable(r : ray_t; s : slot_t) : boolean;
 begin
-  return ray[r].state = RAY_READY & !ray[r].aborted & (ray[r].pending -> ray[r].slot = s);
+  return ray[r].state = RAY_READY & !ray[r].aborted &
+         (ray[r].pending -> ray[r].slot = s) & (ray[r].pending | (!drain & steps_left(r)));
 end;
 
 function quiescent() : boolean;
@@ -458,6 +475,9 @@ begin
   if !ray[r].pending then
     ray[r].pending := true;
     ray[r].slot    := s;
+    if STEP_LIMIT > 0 then
+      ray[r].steps := ray[r].steps + 1;
+    end;
   end;
   ray[r].state := RAY_FLIGHT;
   ray[r].pass  := PASS_LOOKUP;
@@ -614,7 +634,7 @@ procedure finish_ray(r : ray_t);
 begin
   step_done(r);
   free_slot(r);
-  if !drain then
+  if !drain & steps_left(r) then
     ray[r].state   := RAY_READY;
     ray[r].aborted := false;
   end;
@@ -666,6 +686,7 @@ begin
     ray[r].waiting := false;
     ray[r].replay  := false;
     ray[r].pins    := 0;
+    ray[r].steps   := 0;
     for q : ray_t do
       ray[r].seen[q] := false;
       ray[r].took[q] := false;
@@ -708,7 +729,7 @@ end;
 ruleset r : ray_t do
 
   rule "admit"
-    ray[r].state = RAY_FREE & !drain
+    ray[r].state = RAY_FREE & !drain & steps_left(r)
   ==>
   begin
     ray[r].state   := RAY_READY;
@@ -737,7 +758,7 @@ ruleset r : ray_t do
 
   -- Traffic stops with the steps in hand
   rule "leave"
-    drain & ray[r].state = RAY_READY & !ray[r].pending
+    (drain | !steps_left(r)) & ray[r].state = RAY_READY & !ray[r].pending
   ==>
   begin
     free_slot(r);
@@ -983,7 +1004,6 @@ ruleset s : slot_t do
         give_back(e);
       end;
       if mshr[m].state = MSHR_FILLED & mshr[m].slot = s then
-        cover "pinned line invalidated" !COVERS | pinned(m);
         for r : ray_t do
           if mshr[m].waiters[r] then
             drop_record(r, m);
@@ -1099,7 +1119,7 @@ invariant "reservation owner can use it"
   end;
 
 invariant "free MSHR reaches the holder's request"
-  forall m : mshr_t do
+  !MISSED_CHECK | forall m : mshr_t do
     (open_mshr(m) & turn.valid & turn.request) -> !mshr[m].missed
   end;
 
@@ -1144,10 +1164,19 @@ cover "holder finished by an error line"
 cover "holder aborted with a reservation"
   !COVERS | !ABORT_ONCE | (turn.valid & ray[turn.ray].aborted & ray[turn.ray].resv != RESV_NONE);
 
+-- A state cover, so that a run without invalidates can keep its covers.
+-- The invalidate of the pinned slot is enabled in every state that hits it.
+cover "pinned line open to the invalidate"
+  !COVERS | !INVALIDATES | (!drain & invalidates < INVALIDATE_LIMIT &
+    exists m : mshr_t do mshr[m].state = MSHR_FILLED & pinned(m) end);
+
 cover "pin kept through a replay"
   !COVERS | !HIT_REPLAY | exists r : ray_t do ray[r].replay & pins_filled(r) end;
 
 cover "holder with a record of another lane"
   !COVERS | !OTHER_LANE | (turn.valid & !turn.kept & has_record(turn.ray));
 
-liveness "unit drains" !DRAIN_CHECK | quiescent();
+-- Checked in the drain states only, which the stop enters from every state.
+-- Every other state meets the property at once, so far fewer states are
+-- left to prove once the search ends.
+liveness "unit drains" !DRAIN_CHECK | !drain | quiescent();
