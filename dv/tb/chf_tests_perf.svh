@@ -196,6 +196,163 @@ class chf_probe_log;
 endclass
 
 // ============================================================================
+// Scheduler issue causes
+// ============================================================================
+
+typedef struct {
+  bit reset;
+  bit take;
+  bit token_take;
+  bit can_issue;
+  bit pick_valid;
+  int credits;
+  int ready;
+  int pipeline;
+  int undecided;
+  int decided;
+  int fifo;
+  int returned;
+  bit issue_valid;
+  bit issue_replay;
+  bit issue_finish;
+  bit writeback;
+  int pick_slot;
+  int writeback_slot;
+} chf_issue_event;
+
+// Every cycle of the window is one issue or one idle cycle by its cause.
+// Credits are counted where they are held: in the scheduler's own stages
+// from the pick to the issue register, in box records not yet decided (two
+// each), in decided passes not yet built, and in the pass FIFO. The step
+// loop runs from a ray's pick to its write-back.
+class chf_issue_log;
+  localparam int SLOTS = chf_pkg::MAX_SLOTS;
+
+  static bit     window;
+  static longint cycles;
+  static longint ray_issues;
+  static longint token_issues;
+  static longint replay_issues;
+  static longint finish_issues;
+  static longint writebacks;
+  static longint idle_credit;
+  static longint idle_credit_ready;
+  static longint idle_empty;
+  static longint ready_sum;
+  static longint returned_sum;
+  static longint held_sum          [    4];
+  static longint held_idle_sum     [    4];
+  static longint credit_mismatch;
+  static longint picked_at         [SLOTS];
+  static longint loop_sum;
+  static longint loop_count;
+  static longint loop_min;
+  static longint loop_max;
+
+  static function void open_window();
+    window            = 1;
+    cycles            = 0;
+    ray_issues        = 0;
+    token_issues      = 0;
+    replay_issues     = 0;
+    finish_issues     = 0;
+    writebacks        = 0;
+    idle_credit       = 0;
+    idle_credit_ready = 0;
+    idle_empty        = 0;
+    ready_sum         = 0;
+    returned_sum      = 0;
+    credit_mismatch   = 0;
+    loop_sum          = 0;
+    loop_count        = 0;
+    loop_min          = 1 << 30;
+    loop_max          = 0;
+    foreach (picked_at[i]) picked_at[i] = -1;
+    for (int i = 0; i < 4; i++) begin
+      held_sum[i]      = 0;
+      held_idle_sum[i] = 0;
+    end
+  endfunction
+
+  static function void close_window();
+    window = 0;
+  endfunction
+
+  static function void clock(chf_issue_event e, int depth);
+    int held[4];
+    if (e.reset || !window) return;
+    cycles++;
+    held = '{e.pipeline, 2 * e.undecided, e.decided, e.fifo};
+
+    // Pick outcome
+    if (e.take) begin
+      if (e.token_take) token_issues++;
+      else ray_issues++;
+    end else if (!e.can_issue) begin
+      idle_credit++;
+      if (e.pick_valid) idle_credit_ready++;
+      for (int i = 0; i < 4; i++) held_idle_sum[i] += held[i];
+    end else begin
+      idle_empty++;
+    end
+
+    // Credit places
+    if (e.credits - e.returned + held[0] + held[1] + held[2] + held[3] != depth) credit_mismatch++;
+    for (int i = 0; i < 4; i++) held_sum[i] += held[i];
+    ready_sum += e.ready;
+    returned_sum += e.returned;
+
+    // Issued records and write-backs
+    if (e.issue_valid && e.issue_replay) replay_issues++;
+    if (e.issue_valid && e.issue_finish) finish_issues++;
+    if (e.writeback) writebacks++;
+
+    // Step loop
+    if (e.writeback && picked_at[e.writeback_slot] >= 0) begin
+      longint loop;
+      loop = cycles - picked_at[e.writeback_slot];
+      loop_sum += loop;
+      loop_count++;
+      if (loop < loop_min) loop_min = loop;
+      if (loop > loop_max) loop_max = loop;
+      picked_at[e.writeback_slot] = -1;
+    end
+    if (e.take && !e.token_take) picked_at[e.pick_slot] = cycles;
+  endfunction
+
+  static function real share(longint count);
+    return (cycles > 0) ? real'(count) / real'(cycles) : 0.0;
+  endfunction
+
+  static function void report();
+    string places[4] = '{"pipeline", "undecided", "decided", "fifo"};
+    tb_metric("issue_window_cycles", real'(cycles));
+    tb_metric("issue_ray_share", share(ray_issues));
+    tb_metric("issue_token_share", share(token_issues));
+    tb_metric("issue_replay_share", share(replay_issues));
+    tb_metric("issue_finish_share", share(finish_issues));
+    tb_metric("issue_writeback_share", share(writebacks));
+    tb_metric("idle_credit_share", share(idle_credit));
+    tb_metric("idle_credit_ready_share", share(idle_credit_ready));
+    tb_metric("idle_no_ready_share", share(idle_empty));
+    tb_metric("ready_slots_mean", share(ready_sum));
+    tb_metric("credits_returned_per_cycle", share(returned_sum));
+    if (loop_count > 0) begin
+      tb_metric("step_loop_mean", real'(loop_sum) / real'(loop_count));
+      tb_metric("step_loop_min", real'(loop_min));
+      tb_metric("step_loop_max", real'(loop_max));
+    end
+    for (int i = 0; i < 4; i++) begin
+      tb_metric({"credits_held_", places[i], "_mean"}, share(held_sum[i]));
+      tb_metric({"credits_held_", places[i], "_idle_mean"},
+                (idle_credit > 0) ? real'(held_idle_sum[i]) / real'(idle_credit) : 0.0);
+    end
+    if (credit_mismatch > 0)
+      tb_error($sformatf("credit places do not add up to the pool in %0d cycles", credit_mismatch));
+  endfunction
+endclass
+
+// ============================================================================
 // Target conditions
 // ============================================================================
 
@@ -402,9 +559,11 @@ class chf_perf_test extends chf_test;
     if (env.stats) begin
       wait_admits(300);
       env.read_stats(first);
+      chf_issue_log::open_window();
       occupancy.start();
       wait_admits(longint'(rays) - (short_run ? 100 : 300));
       occupancy.stop();
+      chf_issue_log::close_window();
       env.read_stats(last);
     end
     env.wait_done();
@@ -430,6 +589,7 @@ class chf_perf_test extends chf_test;
     tb_metric("served_rate", (lookups > 0.0) ? real'(last[7] - first[7]) / lookups : 0.0);
     tb_metric("steps_per_ray", (last[10] > first[10]) ? steps / real'(last[10] - first[10]) : 0.0);
     tb_metric("rays_in_flight", real'(first[12] - first[10] + last[12] - last[10]) / 2.0);
+    chf_issue_log::report();
     tb_target_under(slots_outside(env.config_word), "steps_per_cycle", steps / cycles, 0.8, 1);
     tb_target_under(slots_outside(env.config_word), "hit_rate",
                     (lookups > 0.0) ? 1.0 - real'(last[8] - first[8]) / lookups : 0.0, 0.99, 1);
@@ -676,11 +836,13 @@ class chf_overlap_test extends chf_scene_test;
     snapshot(chf_pkg::STAT_CYCLES, counter_cycles[0], probe_cycles[0], unused);
     snapshot(chf_pkg::STAT_STEPS, counter_steps[0], unused, probe_steps[0]);
     chf_probe_log::open_window();
+    chf_issue_log::open_window();
     if (env.stats) env.read_stats(first);
     occupancy.start();
     wait_probe_admits(close_at);
     occupancy.stop();
     chf_probe_log::close_window();
+    chf_issue_log::close_window();
     if (env.stats) env.read_stats(last);
     snapshot(chf_pkg::STAT_CYCLES, counter_cycles[1], probe_cycles[1], unused);
     snapshot(chf_pkg::STAT_STEPS, counter_steps[1], unused, probe_steps[1]);
@@ -690,6 +852,7 @@ class chf_overlap_test extends chf_scene_test;
     probe_rate = real'(probe_steps[1] - probe_steps[0]) / real'(probe_cycles[1] - probe_cycles[0]);
     tb_metric("probe_steps_per_cycle", probe_rate);
     window_report(real'(chf_probe_log::window_steps));
+    chf_issue_log::report();
     tb_target_under(slots_outside(env.config_word), "probe_steps_per_cycle", probe_rate, 0.8, 1);
     if (!env.stats) begin
       tb_info("statistics counters are absent in this build; the probe rate stands alone");

@@ -6,3 +6,4 @@ dv/tb/chf_axi_checker.sv
 dv/tb/chf_axil_checker.sv
 dv/top/tb_chf_top.sv
 dv/tb/chf_probe.sv
+dv/tb/chf_perf_probe.sv
