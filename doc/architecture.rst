@@ -233,11 +233,82 @@ The step loop latency is the number of cycles from the pick of a ray slot in
 ``chf_rayq`` to that slot's write-back from ``chf_cone``, for a step of one
 pass that finds the pass FIFO empty. It is 107 cycles in the full build and
 100 in the stripped build, which has no blend stage in ``chf_fold``. Of these,
-46 are in ``chf_cone``. The figure was measured in simulation with a
-temporary monitor at 100 and 93 cycles, before the box, transform and
-trilinear stages of section 3.7 gained seven cycles between them, and has
-not been measured since. A second pass or a wait in the pass FIFO adds to
-it.
+46 are in ``chf_cone``. A second pass or a wait in the pass FIFO adds to it.
+The testbench probe of the scheduler measured 107 cycles for every step in
+the steady window of test ``perf`` (full build, ``make perf``), which has one
+pass per step, and 107.3 on average and at most 111 in ``overlap_perf``.
+The stripped figure was measured at 93 cycles before the box, transform and
+trilinear stages of section 3.7 gained seven cycles between them and has not
+been measured since.
+
+With 256 general slots and a loop of 107 cycles about 156 slots are ready on
+average, so the pick always finds a ray. The issue rate is set by the
+pass FIFO credits of section 3.2 instead. Every credit is held from the pick
+until it is returned, and the following table gives where the two credits of
+a record of one pass are held, for a record that finds the FIFO empty.
+
+============================== ====== ======= ==============================
+Place                          Cycles Credits Returned at the end
+============================== ====== ======= ==============================
+Scheduler, pick to issue       3      2       None
+``chf_box``, issue to select   12     2       One, at the selection
+``chf_box``, select to push    3      1       None
+Pass FIFO, push to pop         1      1       The other, at the pop
+============================== ====== ======= ==============================
+
+Such a record holds credits for 34 credit-cycles, so one issue per cycle
+would need 34 credits, two more than the 32 of ``CFG.pass_fifo_depth``. The
+rate can therefore not exceed 32 / 34 (0.941) records per cycle. The
+measured rate is 0.933 because the scheduler waits for two credits at once,
+which leaves 0.27 credits idle in its counter on average. A record of two
+passes holds both credits until its two pops and takes 39 credit-cycles.
+Before the token index register of ``chf_epoch_tables`` added a cycle to the
+table access of ``chf_box``, the selection came 11 cycles after the issue, a
+record took exactly 32 credit-cycles and test ``perf`` issued a record in
+every cycle.
+
+The following table gives the share of the cycles of the steady window for
+each outcome at the pick and the mean number of credits held in each place,
+as counted by the probe (full build, seed 1, ``make perf``).
+
+========================================= ========= ================
+Figure                                    ``perf``  ``overlap_perf``
+========================================= ========= ================
+Window, cycles                            113,595   52,103
+STEP record issued                        0.933     0.895
+REPLAY record issued                      0.000     0.024
+No issue, fewer than two credits          0.067     0.081
+No issue, no ready slot                   0.000     0.000
+Copy token issued                         0.000     0.000
+Ready slots, mean                         155.7     156.6
+Credits in the scheduler stages           5.60      5.51
+Credits of records before the selection   22.40     22.05
+Credits of passes before the push         2.80      2.85
+Credits of passes in the pass FIFO        0.93      1.21
+========================================= ========= ================
+
+Every cycle without an issue was a wait for credits while a ray was ready.
+The pass FIFO never holds back a pass, the write-back never delays a pick,
+and no copy token was issued in the window. In ``overlap_perf`` the REPLAY
+records (2.6% of the steps, for sub-bank conflicts) and the groups of two
+passes (3.5% of the steps) take issue cycles and credits beside the steps,
+which gives its 0.895 steps per cycle.
+
+The three scheduler cycles are the registered pick, the state RAM read and
+the issue register, and the stages of ``chf_box`` are registered for the
+2.5 ns clock, so neither side of the loop can be shortened in the scheduler
+or the pass FIFO. A pop in the cycle of the push would put the pass builder
+on the input of ``chf_xform`` through the FIFO head select and would save
+only one of the two missing credits. A rate of one record per cycle for
+records of one pass needs at least 34 credits, that is a pass FIFO of at
+least 34 entries, or the single-pass credit returned two cycles earlier in
+``chf_box``. A trial build of the full configuration with
+``pass_fifo_depth`` set to 64, which is not a shipped build, gave 1.000 steps
+per cycle in test ``perf`` and 0.933 in ``overlap_perf`` (seed 1,
+``make perf``). In ``overlap_perf`` it reached one pass per cycle at the FIFO
+output (1.07 passes per step), which is the limit of the stages after the
+FIFO, and the FIFO held 31.6 passes on average. The shipped builds keep 32
+entries and the rates above, which meet the requirement of 0.8.
 
 4 Ray slots
 ===========
@@ -264,7 +335,8 @@ A slot is free, ready, in flight, parked or done. The scheduler picks one
 ready slot per cycle, round-robin, in two stages. The first stage picks within
 groups of 16 slots and the second among the groups, so the 260 slots of the
 full build form 17 groups, the last of which holds only the four reserved
-slots. A record for a slot is
+slots. A pick is taken only while the scheduler holds two pass FIFO credits,
+which limits the issue rate as section 3.9 describes. A record for a slot is
 issued only when the slot's epoch has finished its copy tokens. A ray of an
 aborted job is issued as FINISH with ABORTED. Tokens of a new epoch are
 issued ahead of any ray.
