@@ -121,7 +121,7 @@ done
 benches=()
 while read -r file; do
   case ${file} in
-    */chf_probe.sv) ;;
+    */chf_probe.sv | */chf_perf_probe.sv) ;;
     *) benches+=("${file}") ;;
   esac
 done < <("${root}/syn/files.sh" "${root}/dv/top/files.f")
