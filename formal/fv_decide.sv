@@ -124,6 +124,7 @@ module fv_decide
       .mshr_way_i           (mshr_way_i),
       .poison_i             (poison_i),
       .served_ahead_i       (served_lookup),
+      .served_read_ahead_i  (1'b0),
       .fill_offer_o         (fill_offer),
       .fill_force_o         (fill_force),
       .fill_way_o           (fill_way),

@@ -300,6 +300,8 @@ module chf_bcache
   logic                                               holder_reserved;
   logic                                               turn_request;
   logic                                               served_ahead;
+  logic                                               served_read_ahead;
+  logic        [     RAY_W-1:0]                       holder_next;
   logic                                               turn_ahead;
   logic                                               turn_valid;
   logic                                               turn_start;
@@ -678,6 +680,7 @@ module chf_bcache
       .done_valid_o     (done_valid),
       .done_ray_o       (done_ray),
       .hold_ray_o       (hold_ray),
+      .holder_next_o    (holder_next),
       .turn_valid_o     (turn_valid),
       .turn_start_o     (turn_start),
       .turn_end_o       (turn_end),
@@ -693,6 +696,14 @@ module chf_bcache
   // A brick beat does not count the cycle before the served lane's bank
   // read as a wait, so it is never forced over the served lane
   assign served_ahead = turn_ahead && entry_status[0].state == STATE_BRICK;
+
+  // The served lane's indirection line read is flagged from the pass at the
+  // line compare stage, and the fill unit registers the flag. The compare is
+  // made with the holder of the next cycle, so a take in this cycle counts.
+  assign served_read_ahead = valid_lookup && carry_lookup.side.kind == PASS_REPLAY &&
+      carry_lookup.side.group_first && carry_lookup.lane[0].valid &&
+      !carry_lookup.lane[0].outside && (turn_valid || turn_start) &&
+      carry_lookup.side.slot[RAY_W-1:0] == holder_next;
 
   chf_bcache_fill #(
       .CFG(CFG)
@@ -711,6 +722,7 @@ module chf_bcache
       .mshr_way_i           (mshr_way),
       .poison_i             (poison),
       .served_ahead_i       (served_ahead),
+      .served_read_ahead_i  (served_read_ahead),
       .fill_offer_o         (fill_offer),
       .fill_force_o         (fill_force),
       .fill_way_o           (fill_way),
@@ -885,6 +897,17 @@ module chf_bcache
   a_served_beat_unforced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) served_ahead |=> !fill_force)
   else $error("chf_bcache fill beat forced over the served lane");
+
+  // The served lane's indirection line read never meets a fill write
+  a_served_read_unmet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      served[REQ_IND] && group_start && read_lane_valid[0] && !read_lane_outside[0] |->
+          !ind_write && !ind_free)
+  else $error("chf_bcache indirection write in the served lane's line read");
+
+  c_served_read_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      served[REQ_IND] && group_start && u_fill.ind_hold);
 
   // While the holder's request is up, a free MSHR is reserved for it in the
   // same cycle, unless the holder leaves in that cycle

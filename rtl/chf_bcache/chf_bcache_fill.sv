@@ -28,6 +28,7 @@ module chf_bcache_fill
     input  logic         [    MSHRS-1:0][ENTRY_WAY_W-1:0] mshr_way_i,
     input  logic         [    MSHRS-1:0]                  poison_i,
     input  logic                                          served_ahead_i,
+    input  logic                                          served_read_ahead_i,
     output logic                                          fill_offer_o,
     output logic                                          fill_force_o,
     output logic         [    WAY_W-1:0]                  fill_way_o,
@@ -152,30 +153,60 @@ module chf_bcache_fill
   // ==========================================================================
 
   // An indirection beat is written into every lane copy in the cycle after it
-  // arrives, and lanes reading a copy in that cycle replay. The port is never
-  // held, as the memory interface expects of this source.
+  // arrives, and lanes reading a copy in that cycle replay. The served lane's
+  // line read is flagged a cycle ahead, and in its cycle the beat register is
+  // held and a beat behind it waits in the skid. The free, the install and
+  // the wake-up move with the write.
   mem_rd_beat_t ind_beat_q;
   logic         ind_beat_valid_q;
+  mem_rd_beat_t ind_skid_q;
+  logic         ind_skid_valid_q;
+  logic         ind_held_q;
+  logic         ind_hold;
+  logic         ind_take;
+  logic         ind_accept;
   logic         ind_dropped;
 
-  assign rd_beat_ready_o[REQ_IND] = 1'b1;
+  assign ind_hold = ind_beat_valid_q && ind_held_q;
+  assign ind_take = ind_beat_valid_q && !ind_held_q;
+
+  // Beats behind a hold keep the stream one cycle late until a gap. The port
+  // drops only when a hold meets that stream, so no beat is lost.
+  assign rd_beat_ready_o[REQ_IND] = !(ind_skid_valid_q && ind_held_q);
+  assign ind_accept = rd_beat_valid_i[REQ_IND] && rd_beat_ready_o[REQ_IND];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ind_held_q       <= 1'b0;
       ind_beat_valid_q <= 1'b0;
+      ind_skid_valid_q <= 1'b0;
     end else begin
-      ind_beat_valid_q <= rd_beat_valid_i[REQ_IND];
+      ind_held_q <= served_read_ahead_i;
+      if (ind_hold) begin
+        ind_skid_valid_q <= ind_skid_valid_q || ind_accept;
+      end else if (ind_skid_valid_q) begin
+        ind_skid_valid_q <= ind_accept;
+      end else begin
+        ind_beat_valid_q <= ind_accept;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    ind_beat_q <= rd_beat_i[REQ_IND];
+    if (ind_hold) begin
+      if (!ind_skid_valid_q) ind_skid_q <= rd_beat_i[REQ_IND];
+    end else if (ind_skid_valid_q) begin
+      ind_beat_q <= ind_skid_q;
+      ind_skid_q <= rd_beat_i[REQ_IND];
+    end else begin
+      ind_beat_q <= rd_beat_i[REQ_IND];
+    end
   end
 
   assign ind_free_index_o    = ind_beat_q.tag[MSHR_W-1:0];
   assign ind_dropped         = mshr_poisoned_i[ind_free_index_o] || poison_i[ind_free_index_o];
-  assign ind_free_o          = ind_beat_valid_q;
-  assign ind_install_o       = ind_beat_valid_q && !ind_dropped;
+  assign ind_free_o          = ind_take;
+  assign ind_install_o       = ind_take && !ind_dropped;
   assign ind_write_o         = ind_install_o && !ind_beat_q.error;
   assign ind_install_key_o   = mshr_key_i[ind_free_index_o];
   assign ind_install_way_o   = mshr_way_i[ind_free_index_o][IND_WAY_W-1:0];
@@ -192,7 +223,7 @@ module chf_bcache_fill
     if (ind_install_o) fill_o[ind_free_index_o] = 1'b1;
   end
 
-  assign busy_o = fill_head_valid_q || fifo_valid || ind_beat_valid_q;
+  assign busy_o = fill_head_valid_q || fifo_valid || ind_beat_valid_q || ind_skid_valid_q;
 
   // ==========================================================================
   // Unused
@@ -222,7 +253,9 @@ module chf_bcache_fill
   a_fill_for_live_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!fill_head_valid_q || (mshr_live_i[fill_index] && !mshr_ind_i[fill_index])) &&
-      (!ind_beat_valid_q || (mshr_live_i[ind_free_index_o] && mshr_ind_i[ind_free_index_o])))
+      (!ind_beat_valid_q || (mshr_live_i[ind_free_index_o] && mshr_ind_i[ind_free_index_o])) &&
+      (!ind_skid_valid_q || (mshr_live_i[ind_skid_q.tag[MSHR_W-1:0]] &&
+          mshr_ind_i[ind_skid_q.tag[MSHR_W-1:0]])))
   else $error("chf_bcache_fill beat for an MSHR that is not waiting for it");
 
   a_fill_fifo_bounded :
@@ -242,6 +275,49 @@ module chf_bcache_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_force_o && fill_offer_o |-> fill_write_i)
   else $error("chf_bcache_fill forced beat did not write");
+
+  // Indirection beats accepted and not yet taken
+  logic [2:0] ind_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ind_count_q <= '0;
+    end else begin
+      ind_count_q <= ind_count_q + 3'(ind_accept) - 3'(ind_take);
+    end
+  end
+
+  a_ind_beats_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ind_count_q == 3'(ind_beat_valid_q) + 3'(ind_skid_valid_q))
+  else $error("chf_bcache_fill indirection beat lost or taken twice");
+
+  a_ind_skid_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ind_skid_valid_q |-> ind_beat_valid_q)
+  else $error("chf_bcache_fill indirection skid full ahead of an empty beat register");
+
+  a_ind_held_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ind_held_q |-> !served_read_ahead_i)
+  else $error("chf_bcache_fill served lane's line read flagged in two cycles running");
+
+  a_ind_held_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ind_hold |=> ind_take)
+  else $error("chf_bcache_fill held indirection beat not taken in the next cycle");
+
+  a_ind_held_unwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ind_held_q |-> !ind_write_o && !ind_free_o && !ind_install_o)
+  else $error("chf_bcache_fill indirection write in the served lane's line read");
+
+  c_ind_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ind_hold);
+
+  c_ind_skid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ind_hold && ind_accept);
+
+  c_ind_ready_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_beat_valid_i[REQ_IND] && !rd_beat_ready_o[REQ_IND]);
 `endif
 
 endmodule

@@ -73,6 +73,7 @@ module chf_bcache_waiters
     output logic                         hold_ind_o,
     output logic [ SET_W-1:0]            hold_set_o,
     output logic [ RAY_W-1:0]            hold_ray_o,
+    output logic [ RAY_W-1:0]            holder_next_o,
     output logic                         turn_valid_o,
     output logic                         turn_start_o,
     output logic                         turn_end_o,
@@ -190,6 +191,7 @@ module chf_bcache_waiters
   );
 
   assign hold_ray_o = holder;
+  assign holder_next_o = holder_next;
   assign turn_valid_o = holder_valid;
   assign turn_start_o = take;
   assign turn_end_o = turn_end;
