@@ -916,7 +916,8 @@ review of the corrected text found R1 to R4, whose fixes raise U to max(2
 Pa, E) and T to 295,276 cycles in the full build (interface specification,
 section 5.4). A third review found V1 to V5. V1 raises Ra by one pass and T
 to 323,996 cycles in the full build. V6 was found while the served lane's
-decision was proved, and it is not fixed.
+decision was proved. Its fix holds an indirection write for one cycle and
+raises T to 324,084 cycles in the full build.
 
 The following table gives the findings.
 
@@ -1165,7 +1166,15 @@ The following table gives the findings.
        return, so its turn has no bound, and the bound of section 5.4 of the
        interface specification does not count it
      - Medium
-     - None in this release. A fix holds an indirection write for one cycle
-       when it meets the served lane's indirection lookup, as the brick
-       fill already does for the served lane's bank read
-     - Known issue. No case drives it
+     - The served lane's pass is flagged to ``chf_bcache_fill`` at the line
+       compare stage, and an indirection write that would meet its line
+       read is held for one cycle, with its free, install and wake-up. A
+       beat behind it waits in a one-entry skid, and the beat-ready drops
+       only when a second hold meets a run of beats in the skid (design
+       document, section 7.6). The bound counts one cycle for each pass of
+       the holder (term Pb), which gives T 324,084 and W 84,329,700 in the
+       full build (interface specification, section 5.4)
+     - ``dv/unit/bcache_turn`` (``turn_ind_write``), the formal job
+       ``fill`` with ``fill_cover``, the assertions
+       ``a_served_read_unmet`` of ``chf_bcache`` and
+       ``a_ind_held_written`` of ``chf_bcache_fill``

@@ -701,11 +701,16 @@ can be evicted while the lane waits in the brick cache, which costs one more
 MSHR wait and one more way wait once per lane. An invalidate of a line that
 the holder pins, which only a commit can cause, costs one more round. A
 brick fill beat never displaces the served lane, so brick beats add no
-passes to a turn. An indirection fill is written in the cycle after its beat
-arrives and is never held off, and a lane whose indirection lookup hits in
-the cycle of that write is left pending. The bound does not count this, so
-it holds only while no indirection write meets the served lane's indirection
-lookup (design review, row V6).
+passes to a turn. An indirection fill write that would meet the served
+lane's indirection line read is held for one cycle, so a fill never leaves
+the served lane pending. Only the first pass of each pass group of the
+holder can hold a write, and it holds at most one. The hold delays that
+fill's install, its MSHR free and its wake-up by one cycle. Beats that
+arrive behind the held one are taken one cycle late until the indirection
+beats pause, and a second hold within such a run drops the indirection
+beat-ready, which stops the read channel for one cycle. Each hold therefore
+makes every later beat at most one cycle late, and the bound counts one
+cycle for each pass of the holder (term Pb).
 
 The figures assume the following of the memory, which the unit cannot
 enforce:
@@ -740,19 +745,20 @@ R    Wait in the ready round-robin      2 N + 32                        574     
 L    Step loop with two passes          Step loop latency + 1           108        101        108
 A    Pick to brick allocation stage     3 + 15 + 1 + 11 + 6             36         36         36
 Pa   Pass of a woken ray                L + R + A                       718        711        334
+Pb   Pass of the holder                 Pa + 1                          719        712        335
 F    Fill, grant to last beat written   4 + 2 x 200 + 3 x 16 x 16       1,750      1,750      1,750
                                         + 36 x 16 + 2
 E    Error waiter to its slot free      2 L + R + (S - 1) + 202         1,251      1,237      675
 U    Fill to the free of its MSHR       max(2 Pa, E)                    1,436      1,422      675
-Ra   Wait for an MSHR                   F + U + 2 + 2 Pa                4,624      4,596      3,095
-Rb   Wait for a way of the held set     F + U + Pa                      3,904      3,883      2,759
-Rc   Own fill                           F + Pa                          2,468      2,461      2,084
-K    Round of one lane in one cache     2 Ra + Rb + Rc                  15,620     15,536     11,033
-C    Rounds of one lane                 Pa + 2 K + Ra + Rb              40,486     40,262     28,254
-T    Turn                               8 C + L                         323,996    322,197    226,140
+Ra   Wait for an MSHR                   F + U + 2 + Pa + Pb             4,625      4,597      3,096
+Rb   Wait for a way of the held set     F + U + Pb                      3,905      3,884      2,760
+Rc   Own fill                           F + Pb                          2,469      2,462      2,085
+K    Round of one lane in one cache     2 Ra + Rb + Rc                  15,624     15,540     11,037
+C    Rounds of one lane                 Pb + 2 K + Ra + Rb              40,497     40,273     28,265
+T    Turn                               8 C + L                         324,084    322,285    226,228
 H    Hand-over                          2 + (S - 1)                     261        261        69
-W    Wait of a starved ray, no commit   S (T + H)                       84,306,820 83,839,080 15,382,212
-W1   Added by each commit               C + 16                          40,502     40,278     28,270
+W    Wait of a starved ray, no commit   S (T + H)                       84,329,700 83,861,960 15,388,196
+W1   Added by each commit               C + 16                          40,513     40,289     28,281
 ==== ================================== =============================== ========== ========== ==========
 
 The terms are made up as follows. N holds 15 other members of the ray's own
@@ -769,9 +775,11 @@ granted ahead of it, and its own. At most 16 of them are brick fills, whose
 beats take up to three cycles each at the banks. A beat is written two
 cycles after it arrives at the earliest. A woken waiter pins a filled line
 through its next pass group, and through one more when a lane of that group
-hit and replays, which gives 2 Pa in U. Ra holds two passes, one for the
-other ray that carries a reservation granted before the holder's request and
-one for the holder's own pass after its grant. E is the time for which a
+hit and replays, which gives 2 Pa in U. Every pass of the holder is counted
+as Pb, which adds the one-cycle hold of an indirection write that the pass
+can cause. Ra holds two passes, Pa for the other ray that carries a
+reservation granted before the holder's request and Pb for the holder's own
+pass after its grant. E is the time for which a
 waiter finished by an error line pins the line. Its group in flight returns,
 it issues again, finds the error line and writes back, and its result then
 waits behind up to S - 1 others in the done queue and for a write response

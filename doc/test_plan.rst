@@ -1424,18 +1424,32 @@ No fill beat is forced in the bank read  chf_bcache_brick and          smtbmc   
 cycle of the served lane                 chf_bcache_fill (``decide``)  yices       full proof
 (``f_served_beat_unforced``,
 ``l_force_settled``)
+The served lane's indirection line read  chf_bcache_fill (``fill``)    smtbmc      k-induction, 4,   pass   17 (5)
+never meets a write, a free or an                                      yices       full proof
+install (``f_served_read_unmet``), a
+beat not taken is taken in the next
+cycle (``f_held_written``), every beat
+is freed once, in order and with its
+own data (``f_beat_order``,
+``f_beat_room``), and the beat-ready
+drops only for a second hold within a
+run of beats (``f_ready_drop``,
+``l_ind_state``)
 ======================================== ============================= =========== ================= ====== ========
 
 The waiters job now also holds the turn and the wait records
 (``chf_bcache_turn`` and ``chf_bcache_records`` sit inside
 ``chf_bcache_waiters``), and it takes the most processor time of the jobs.
-The three cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
+The four cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
 cover statements within 3 steps in 2 s (1), ``waiters_cover`` (depth 24,
 bitwuzla) reaches its 14 within 13 steps in 125 s (123), and
 ``decide_cover`` (depth 12, yices) reaches its 10 within 6 steps in 25 s
 (13). Among them, ``c_served_wait``, ``c_decide_keep`` and
 ``c_hold_error_end`` reach the cases that ``f_served_wait_kept``,
-``f_decided_record_stays`` and ``f_hold_error_end`` constrain. A complete
+``f_decided_record_stays`` and ``f_hold_error_end`` constrain.
+``fill_cover`` (depth 12, yices) reaches its 5 within 5 steps in 6 s (1),
+among them a held write (``c_held``) and the beat-ready drop
+(``c_ready_drop``). A complete
 ``make formal`` was not run on this tree. The t property of the cone is bounded
 because k-induction through the 46-cycle pipeline, whose longest side-band
 delay sits on a RAM, did not finish within ten minutes. The depth of 64
@@ -1443,7 +1457,9 @@ cycles covers the reset and a full pass of the pipeline with a new record in
 every cycle. The waiters job runs on bitwuzla because yices took more than
 five minutes for step 7 of the base case. The ``decide`` row and
 ``decide_cover`` were run alone by ``scripts/formal.sh decide decide_cover``
-at a load average of about 19.
+at a load average of about 19. The ``fill`` row and ``fill_cover`` were
+run by ``JOBS=2 scripts/formal.sh fill fill_cover`` at a load average of
+about 16.
 
 10.3 Assumptions
 ----------------
@@ -1490,6 +1506,9 @@ decide      The stage valids follow the pass carry of chf_bcache. The MSHR
             fill FIFO stays settled from its first settled cycle until it is
             taken. Every other input of the two units is free, the flag that
             marks the holder's first pass at the brick lookup stage included.
+fill        The served lane's indirection line read is never flagged in two
+            cycles running, and the memory keeps an indirection beat that was
+            not taken. Every other input of chf_bcache_fill is free.
 waiters     MSHRs are allocated when idle, at most one per cycle, then filled
             and released, or poisoned and drained, and take the kind of the
             cache that allocated them. Merges target live MSHRs of their own
@@ -1518,16 +1537,17 @@ claim across steps also needs the cone RAM and the t RAM to return what was
 last written for the slot, which the simulation checks of chf_rayq_sched
 cover. The admission epoch of a pass is proved through the flop model of the
 static RAM, so the macro mapping of the full build relies on the RAM
-wrapper's own tests. The cover jobs ``mshr_cover``, ``waiters_cover`` and
-``decide_cover`` show that the assumptions of those three harnesses can be
-met, because every cover statement of their clusters is reached. The other
-harnesses have no cover job. The reach of three properties was checked by
-hand. ``f_way_exclusive`` fails within four cycles once the way assumption
+wrapper's own tests. The cover jobs ``mshr_cover``, ``waiters_cover``,
+``decide_cover`` and ``fill_cover`` show that the assumptions of those four
+harnesses can be met, because every cover statement of their clusters is
+reached. The other harnesses have no cover job. The reach of four
+properties was checked by hand. ``f_way_exclusive`` fails within four cycles once the way assumption
 of the indirection request is removed. On a copy of the RTL in which the
 fill unit counts a wait in the cycle before the served lane's bank read,
 ``f_served_beat_unforced`` and ``f_served_decided`` fail at step 6, and on a
 copy whose victim choice ignores the held mask, ``l_pin_line`` fails at
-step 7.
+step 7. On a copy in which the fill unit takes the indirection beat
+whatever the flag, ``f_served_read_unmet`` fails at step 3.
 
 ``f_waiter_kept`` owes nothing to a wait that a pass group takes after the
 ray was already woken since the group's issue, because that wake-up is held
@@ -1558,9 +1578,9 @@ its indirection entry. An indirection line that the lane found resident is
 not pinned, and its eviction costs the extra round that the design document
 (section 7.5) counts once per lane. A lane that hits its indirection line in
 the cycle in which an indirection beat is written is also left pending
-(chf_bcache_ind), and that write is never held off for the served lane, so
-this case is outside the proof and outside the terms of the interface
-specification (section 5.4). Removing any one of the harness assumptions
+(chf_bcache_ind). The ``fill`` job proves that the write is held in the
+cycle that chf_bcache flags as the served lane's line read. The flag itself
+is checked in simulation only (``a_served_read_unmet`` of chf_bcache). Removing any one of the harness assumptions
 alone leaves the induction of ``decide`` failing.
 
 The ``a_*`` checks of the cache units are compiled out of the formal read and
