@@ -716,10 +716,10 @@ P issues, and no two lanes of P are ever served at once. Only the served
 lane takes a record, merges, allocates, blocks or meets a full file.
 Another lane of P is served when it hits or takes a value without a read,
 and is otherwise left pending. The served lane wins the cycle's allocation
-against the other cache and is never displaced by a brick fill beat
-(section 7.6), and an indirection fill write that would meet its
-indirection line read is held for one cycle (section 7.6). The served lane
-is decided when its outcome is SAMPLE, VALUE or ERROR.
+against the other cache and is never displaced by a brick fill beat, and
+an indirection fill write that would meet its indirection line read is held
+for one cycle (section 7.6). The served lane is decided when its outcome is
+SAMPLE, VALUE or ERROR.
 
 P's state is kept as follows.
 
@@ -821,32 +821,6 @@ after it arrives, into every lane copy of ``chf_bcache_lines``. Each copy
 has one port, so a lane that hits its indirection line in the cycle of the
 write is left pending and replays.
 
-The served lane's indirection line read is never met by a write. In the
-cycle in which the served lane's pass is at the line compare stage,
-``chf_bcache`` flags it to ``chf_bcache_fill`` (``served_read_ahead``),
-comparing the pass with the holder of the next cycle so that a turn taken in
-that cycle counts. The fill unit registers the flag, and in the cycle of
-the read the indirection beat register is held and written one cycle later,
-with its free, its install and its wake-up. A beat that arrives in the
-cycle of the hold waits in a one-entry skid, and the beats behind it pass
-through the skid one cycle late until a cycle without a beat. If a second
-hold meets such a run, the skid is full and the indirection beat-ready is
-dropped for that cycle. The decision is made a cycle ahead to keep the
-holder compare off the write enable of the line RAMs. A ray has one pass
-group in flight and only the first pass of a group holds the served lane,
-so the read is never flagged in two cycles running and a held beat is
-always written in the next cycle. The following table gives the registers
-of the indirection fill.
-
-==================== ===== ======================================================
-Register             Bits  Meaning
-==================== ===== ======================================================
-``ind_beat_q``       272   Beat at the write stage and its valid bit
-``ind_skid_q``       272   Beat behind a held one and its valid bit
-``ind_held_q``       1     The served lane's indirection line read is in this
-                           cycle
-==================== ===== ======================================================
-
 A fill beat writes one entry in both copies of four sub-banks, one in each
 bank of its half. It takes the first cycle in which no lane at the bank
 stage reads any of them. A beat that has waited for one cycle is forced,
@@ -872,6 +846,32 @@ full     8    128    46,228
 stripped 8    128    46,228
 layout   2    32     11,557
 ======== ==== ====== ================
+
+The served lane's indirection line read is never met by a write. In the
+cycle in which the served lane's pass is at the line compare stage,
+``chf_bcache`` flags it to ``chf_bcache_fill`` (``served_read_ahead``),
+comparing the pass with the holder of the next cycle so that a turn taken in
+that cycle counts. The fill unit registers the flag, and in the cycle of
+the read the indirection beat register is held and written one cycle later,
+with its free, its install and its wake-up. A beat that arrives in the
+cycle of the hold waits in a one-entry skid, and the beats behind it pass
+through the skid one cycle late until a cycle without a beat. If a second
+hold meets such a run, the skid is full and the indirection beat-ready is
+dropped for that cycle. The decision is made a cycle ahead to keep the
+holder compare off the write enable of the line RAMs. A ray has one pass
+group in flight and only the first pass of a group holds the served lane,
+so the read is never flagged in two cycles running and a held beat is
+always written in the next cycle. The following table gives the registers
+of the indirection fill.
+
+==================== ===== ======================================================
+Register             Bits  Meaning
+==================== ===== ======================================================
+``ind_beat_q``       272   Beat at the write stage and its valid bit
+``ind_skid_q``       272   Beat behind a held one and its valid bit
+``ind_held_q``       1     The served lane's indirection line read is in this
+                           cycle
+==================== ===== ======================================================
 
 7.7 Tag stores
 --------------
