@@ -1424,16 +1424,27 @@ No fill beat is forced in the bank read  chf_bcache_brick and          smtbmc   
 cycle of the served lane                 chf_bcache_fill (``decide``)  yices       full proof
 (``f_served_beat_unforced``,
 ``l_force_settled``)
+A served lane whose indirection lookup   chf_bcache_ind                smtbmc      k-induction, 5,   pass   84 (40)
+meets its pinned indirection line reads  (``decide_ind``)              bitwuzla    full proof
+that line at the pass, and its entry
+stage gives a brick slot, a margin value
+or an error (``f_served_ind_hit``,
+``f_served_ind_decided``), because the
+pinned line keeps its way and tag
+(``l_pin_line``). A pass whose line read
+meets an indirection fill write is
+excepted (design review, row V6)
 ======================================== ============================= =========== ================= ====== ========
 
 The waiters job now also holds the turn and the wait records
 (``chf_bcache_turn`` and ``chf_bcache_records`` sit inside
 ``chf_bcache_waiters``), and it takes the most processor time of the jobs.
-The three cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
+The four cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
 cover statements within 3 steps in 2 s (1), ``waiters_cover`` (depth 24,
-bitwuzla) reaches its 14 within 13 steps in 125 s (123), and
-``decide_cover`` (depth 12, yices) reaches its 10 within 6 steps in 25 s
-(13). Among them, ``c_served_wait``, ``c_decide_keep`` and
+bitwuzla) reaches its 14 within 13 steps in 125 s (123), ``decide_cover``
+(depth 12, yices) reaches its 10 within 6 steps in 25 s (13), and
+``decide_ind_cover`` (depth 16, yices) reaches its 9 within 8 steps in 16 s
+(15). Among them, ``c_served_wait``, ``c_decide_keep`` and
 ``c_hold_error_end`` reach the cases that ``f_served_wait_kept``,
 ``f_decided_record_stays`` and ``f_hold_error_end`` constrain. A complete
 ``make formal`` was not run on this tree. The t property of the cone is bounded
@@ -1490,6 +1501,17 @@ decide      The stage valids follow the pass carry of chf_bcache. The MSHR
             fill FIFO stays settled from its first settled cycle until it is
             taken. Every other input of the two units is free, the flag that
             marks the holder's first pass at the brick lookup stage included.
+decide_ind  The stage valids and the lane valid and outside flags follow the
+            pass carry of chf_bcache. The MSHR file grants only a request that
+            found a way. An indirection fill installs into a way that holds no
+            valid line and writes its data in the same cycle unless it
+            answered an error. The pin stands for the indirection MSHR that
+            the served lane's kept record names. It is taken at any
+            indirection install, ends in any cycle and at a range invalidate
+            that covers its key, and while it stands the held mask of a
+            request in its set contains the pinned way. Every other input of
+            the unit is free, the flag that marks the served lane at the
+            lookup stage included.
 waiters     MSHRs are allocated when idle, at most one per cycle, then filled
             and released, or poisoned and drained, and take the kind of the
             cache that allocated them. Merges target live MSHRs of their own
@@ -1518,9 +1540,9 @@ claim across steps also needs the cone RAM and the t RAM to return what was
 last written for the slot, which the simulation checks of chf_rayq_sched
 cover. The admission epoch of a pass is proved through the flop model of the
 static RAM, so the macro mapping of the full build relies on the RAM
-wrapper's own tests. The cover jobs ``mshr_cover``, ``waiters_cover`` and
-``decide_cover`` show that the assumptions of those three harnesses can be
-met, because every cover statement of their clusters is reached. The other
+wrapper's own tests. The cover jobs ``mshr_cover``, ``waiters_cover``,
+``decide_cover`` and ``decide_ind_cover`` show that the assumptions of
+those four harnesses can be met, because every cover statement of their clusters is reached. The other
 harnesses have no cover job. The reach of three properties was checked by
 hand. ``f_way_exclusive`` fails within four cycles once the way assumption
 of the indirection request is removed. On a copy of the RTL in which the
@@ -1554,14 +1576,33 @@ Three links of the bound are not proved. The harness pin stands for
 clusters rests on that pairing. The served lane is taken to look up the key
 of the MSHR that its kept record names, because one candidate of one step
 maps to one brick slot under the admission epoch. The pass must also find
-its indirection entry. An indirection line that the lane found resident is
-not pinned, and its eviction costs the extra round that the design document
-(section 7.5) counts once per lane. A lane that hits its indirection line in
-the cycle in which an indirection beat is written is also left pending
-(chf_bcache_ind), and that write is never held off for the served lane, so
-this case is outside the proof and outside the terms of the interface
-specification (section 5.4). Removing any one of the harness assumptions
-alone leaves the induction of ``decide`` failing.
+its indirection entry, which the ``decide_ind`` job covers below. Removing
+any one of the harness assumptions alone leaves the induction of ``decide``
+failing.
+
+The ``decide_ind`` job proves the same step on the indirection side. A pass
+of the holder whose served lane looks up the indirection line that its kept
+record pins reads that line, and the lane leaves the entry stage with a
+brick slot, a margin value or an error. An indirection line that the lane
+found resident is not pinned and can be evicted while the lane waits in the
+brick cache. The lane then misses on it once more, and its new wait takes a
+kept record, whose line the job shows to keep its way and tag until the pin
+ends (``l_pin_line``), so the eviction costs the lane one extra round and
+happens once. The cover ``c_decided_after_eviction`` reaches a served lane
+decided on a line that it had found resident, that a grant then evicted and
+that a fill installed again. With the held-mask assumption removed,
+``l_pin_line`` fails at step 5 of a BMC run.
+
+The proof excepts a pass whose indirection line read falls in the cycle of
+an indirection fill write, because the present RTL leaves such a lane
+pending (design review, row V6). Without that exception
+``f_served_ind_hit`` fails in the base case at step 4, and the cover
+``c_served_write_meeting`` reaches the case. The cycle bound of a turn
+(T of the interface specification, section 5.4) is not proved by any job.
+A turn ends only at the holder's step end or slot free, which come from
+chf_rayq, so the cluster that carries that bound holds the MSHR file, the
+waiters, both lookup clusters and the fill unit, with the scheduler and the
+memory as assumptions and counters that reach T.
 
 The ``a_*`` checks of the cache units are compiled out of the formal read and
 run in simulation only. Among them, the following have no formal
