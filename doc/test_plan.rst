@@ -1542,8 +1542,8 @@ cover. The admission epoch of a pass is proved through the flop model of the
 static RAM, so the macro mapping of the full build relies on the RAM
 wrapper's own tests. The cover jobs ``mshr_cover``, ``waiters_cover``,
 ``decide_cover`` and ``decide_ind_cover`` show that the assumptions of
-those four harnesses can be met, because every cover statement of their clusters is reached. The other
-harnesses have no cover job. The reach of three properties was checked by
+those four harnesses can be met, because every cover statement of their
+clusters is reached. The other harnesses have no cover job. The reach of three properties was checked by
 hand. ``f_way_exclusive`` fails within four cycles once the way assumption
 of the indirection request is removed. On a copy of the RTL in which the
 fill unit counts a wait in the cycle before the served lane's bank read,
