@@ -1424,7 +1424,7 @@ No fill beat is forced in the bank read  chf_bcache_brick and          smtbmc   
 cycle of the served lane                 chf_bcache_fill (``decide``)  yices       full proof
 (``f_served_beat_unforced``,
 ``l_force_settled``)
-A served lane whose indirection lookup   chf_bcache_ind                smtbmc      k-induction, 5,   pass   84 (40)
+A served lane whose indirection lookup   chf_bcache_ind                smtbmc      k-induction, 5,   pass   84 (37)
 meets its pinned indirection line reads  (``decide_ind``)              bitwuzla    full proof
 that line at the pass, and its entry
 stage gives a brick slot, a margin value
@@ -1443,8 +1443,8 @@ The four cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
 cover statements within 3 steps in 2 s (1), ``waiters_cover`` (depth 24,
 bitwuzla) reaches its 14 within 13 steps in 125 s (123), ``decide_cover``
 (depth 12, yices) reaches its 10 within 6 steps in 25 s (13), and
-``decide_ind_cover`` (depth 16, yices) reaches its 9 within 8 steps in 16 s
-(15). Among them, ``c_served_wait``, ``c_decide_keep`` and
+``decide_ind_cover`` (depth 16, yices) reaches its 9 within 8 steps in 34 s
+(13). Among them, ``c_served_wait``, ``c_decide_keep`` and
 ``c_hold_error_end`` reach the cases that ``f_served_wait_kept``,
 ``f_decided_record_stays`` and ``f_hold_error_end`` constrain. A complete
 ``make formal`` was not run on this tree. The t property of the cone is bounded
@@ -1452,9 +1452,13 @@ because k-induction through the 46-cycle pipeline, whose longest side-band
 delay sits on a RAM, did not finish within ten minutes. The depth of 64
 cycles covers the reset and a full pass of the pipeline with a new record in
 every cycle. The waiters job runs on bitwuzla because yices took more than
-five minutes for step 7 of the base case. The ``decide`` row and
-``decide_cover`` were run alone by ``scripts/formal.sh decide decide_cover``
-at a load average of about 19.
+five minutes for step 7 of the base case, and ``decide_ind`` does because
+yices had not closed step 5 of the base case after three minutes. The
+``decide`` row and ``decide_cover`` were run alone by ``scripts/formal.sh
+decide decide_cover`` at a load average of about 19. The ``decide_ind`` row
+and ``decide_ind_cover`` were run by ``JOBS=2 scripts/formal.sh`` together
+with ``decide``, ``decide_cover``, ``waiters`` and ``mshr``, which all
+passed again, at a load average of about 19.
 
 10.3 Assumptions
 ----------------
