@@ -1424,41 +1424,60 @@ No fill beat is forced in the bank read  chf_bcache_brick and          smtbmc   
 cycle of the served lane                 chf_bcache_fill (``decide``)  yices       full proof
 (``f_served_beat_unforced``,
 ``l_force_settled``)
-A served lane whose indirection lookup   chf_bcache_ind                smtbmc      k-induction, 5,   pass   84 (37)
-meets its pinned indirection line reads  (``decide_ind``)              bitwuzla    full proof
-that line at the pass, and its entry
-stage gives a brick slot, a margin value
-or an error (``f_served_ind_hit``,
+A served lane whose indirection lookup   chf_bcache_ind and            smtbmc      k-induction, 5,   pass   85 (21)
+meets its pinned indirection line reads  chf_bcache_fill               bitwuzla    full proof
+that line at the pass, with no fill      (``decide_ind``)
+write in the cycle of its line read, and
+its entry stage gives a brick slot, a
+margin value or an error
+(``f_served_ind_hit``,
+``f_served_ind_unwritten``,
 ``f_served_ind_decided``), because the
 pinned line keeps its way and tag
-(``l_pin_line``). A pass whose line read
-meets an indirection fill write is
-excepted (design review, row V6)
+(``l_pin_line``)
+The served lane's indirection line read  chf_bcache_fill (``fill``)    smtbmc      k-induction, 4,   pass   17 (5)
+never meets a write, a free or an                                      yices       full proof
+install (``f_served_read_unmet``), a
+beat not taken is taken in the next
+cycle (``f_held_written``), every beat
+is freed once, in order and with its
+own data (``f_beat_order``,
+``f_beat_room``), and the beat-ready
+drops only for a second hold within a
+run of beats (``f_ready_drop``,
+``l_ind_state``)
 ======================================== ============================= =========== ================= ====== ========
 
 The waiters job now also holds the turn and the wait records
 (``chf_bcache_turn`` and ``chf_bcache_records`` sit inside
 ``chf_bcache_waiters``), and it takes the most processor time of the jobs.
-The four cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
+The five cover jobs pass. ``mshr_cover`` (depth 16, yices) reaches its 2
 cover statements within 3 steps in 2 s (1), ``waiters_cover`` (depth 24,
 bitwuzla) reaches its 14 within 13 steps in 125 s (123), ``decide_cover``
-(depth 12, yices) reaches its 10 within 6 steps in 25 s (13), and
-``decide_ind_cover`` (depth 16, yices) reaches its 9 within 8 steps in 34 s
-(13). Among them, ``c_served_wait``, ``c_decide_keep`` and
+(depth 12, yices) reaches its 10 within 6 steps in 25 s (13),
+``decide_ind_cover`` (depth 16, yices) reaches its 10 within 8 steps in 76 s
+(20), and ``fill_cover`` (depth 12, yices) reaches its 5 within 5 steps in 6
+s (1). Among them, ``c_served_wait``, ``c_decide_keep`` and
 ``c_hold_error_end`` reach the cases that ``f_served_wait_kept``,
-``f_decided_record_stays`` and ``f_hold_error_end`` constrain. A complete
-``make formal`` was not run on this tree. The t property of the cone is bounded
-because k-induction through the 46-cycle pipeline, whose longest side-band
-delay sits on a RAM, did not finish within ten minutes. The depth of 64
-cycles covers the reset and a full pass of the pipeline with a new record in
-every cycle. The waiters job runs on bitwuzla because yices took more than
-five minutes for step 7 of the base case, and ``decide_ind`` does because
-yices had not closed step 5 of the base case after three minutes. The
-``decide`` row and ``decide_cover`` were run alone by ``scripts/formal.sh
-decide decide_cover`` at a load average of about 19. The ``decide_ind`` row
-and ``decide_ind_cover`` were run by ``JOBS=2 scripts/formal.sh`` together
-with ``decide``, ``decide_cover``, ``waiters`` and ``mshr``, which all
-passed again, at a load average of about 19.
+``f_decided_record_stays`` and ``f_hold_error_end`` constrain, and
+``fill_cover`` reaches a held write (``c_held``) and the beat-ready drop
+(``c_ready_drop``). A complete ``make formal`` was not run on this tree. The
+t property of the cone is bounded because k-induction through the 46-cycle
+pipeline, whose longest side-band delay sits on a RAM, did not finish within
+ten minutes. The depth of 64 cycles covers the reset and a full pass of the
+pipeline with a new record in every cycle. The waiters job runs on bitwuzla
+because yices took more than five minutes for step 7 of the base case, and
+``decide_ind`` does because yices had not closed step 5 of the base case
+after three minutes, in a run made before the fill unit joined that cluster.
+The ``decide`` row and ``decide_cover`` were run alone by
+``scripts/formal.sh decide decide_cover`` at a load average of about 19. The
+``fill`` row and ``fill_cover`` were run by ``JOBS=2 scripts/formal.sh fill
+fill_cover`` at a load average of about 16. The ``decide_ind`` row and
+``decide_ind_cover`` were run by ``JOBS=2 scripts/formal.sh decide_ind
+decide_ind_cover`` at a load average of about 22. After them ``decide``,
+``decide_cover``, ``waiters`` and ``mshr`` passed again on this tree, run by
+``JOBS=2 scripts/formal.sh`` at a load average of about 25, in 95 s (16),
+39 s (13), 550 s (270) and 6 s (1).
 
 10.3 Assumptions
 ----------------
@@ -1507,15 +1526,18 @@ decide      The stage valids follow the pass carry of chf_bcache. The MSHR
             marks the holder's first pass at the brick lookup stage included.
 decide_ind  The stage valids and the lane valid and outside flags follow the
             pass carry of chf_bcache. The MSHR file grants only a request that
-            found a way. An indirection fill installs into a way that holds no
-            valid line and writes its data in the same cycle unless it
-            answered an error. The pin stands for the indirection MSHR that
+            found a way, and an indirection fill installs into a way that
+            holds no valid line. The pin stands for the indirection MSHR that
             the served lane's kept record names. It is taken at any
             indirection install, ends in any cycle and at a range invalidate
             that covers its key, and while it stands the held mask of a
-            request in its set contains the pinned way. Every other input of
-            the unit is free, the flag that marks the served lane at the
-            lookup stage included.
+            request in its set contains the pinned way. The fill unit's flag
+            of the served lane's line read is the harness's served flag at
+            the lookup stage. Every other input of the two units is free, the
+            served flag included.
+fill        The served lane's indirection line read is never flagged in two
+            cycles running, and the memory keeps an indirection beat that was
+            not taken. Every other input of chf_bcache_fill is free.
 waiters     MSHRs are allocated when idle, at most one per cycle, then filled
             and released, or poisoned and drained, and take the kind of the
             cache that allocated them. Merges target live MSHRs of their own
@@ -1545,15 +1567,17 @@ last written for the slot, which the simulation checks of chf_rayq_sched
 cover. The admission epoch of a pass is proved through the flop model of the
 static RAM, so the macro mapping of the full build relies on the RAM
 wrapper's own tests. The cover jobs ``mshr_cover``, ``waiters_cover``,
-``decide_cover`` and ``decide_ind_cover`` show that the assumptions of
-those four harnesses can be met, because every cover statement of their
-clusters is reached. The other harnesses have no cover job. The reach of three properties was checked by
-hand. ``f_way_exclusive`` fails within four cycles once the way assumption
-of the indirection request is removed. On a copy of the RTL in which the
-fill unit counts a wait in the cycle before the served lane's bank read,
-``f_served_beat_unforced`` and ``f_served_decided`` fail at step 6, and on a
-copy whose victim choice ignores the held mask, ``l_pin_line`` fails at
-step 7.
+``decide_cover``, ``decide_ind_cover`` and ``fill_cover`` show that the
+assumptions of those five harnesses can be met, because every cover
+statement of their clusters is reached. The other harnesses have no cover
+job. The reach of four properties was checked by hand. ``f_way_exclusive``
+fails within four cycles once the way assumption of the indirection request
+is removed. On a copy of the RTL in which the fill unit counts a wait in the
+cycle before the served lane's bank read, ``f_served_beat_unforced`` and
+``f_served_decided`` fail at step 6, and on a copy whose victim choice
+ignores the held mask, ``l_pin_line`` fails at step 7. On a copy in which
+the fill unit takes the indirection beat whatever the flag,
+``f_served_read_unmet`` fails at step 3.
 
 ``f_waiter_kept`` owes nothing to a wait that a pass group takes after the
 ray was already woken since the group's issue, because that wake-up is held
@@ -1597,16 +1621,24 @@ decided on a line that it had found resident, that a grant then evicted and
 that a fill installed again. With the held-mask assumption removed,
 ``l_pin_line`` fails at step 5 of a BMC run.
 
-The proof excepts a pass whose indirection line read falls in the cycle of
-an indirection fill write, because the present RTL leaves such a lane
-pending (design review, row V6). Without that exception
-``f_served_ind_hit`` fails in the base case at step 4, and the cover
-``c_served_write_meeting`` reaches the case. The cycle bound of a turn
-(T of the interface specification, section 5.4) is not proved by any job.
-A turn ends only at the holder's step end or slot free, which come from
-chf_rayq, so the cluster that carries that bound holds the MSHR file, the
-waiters, both lookup clusters and the fill unit, with the scheduler and the
-memory as assumptions and counters that reach T.
+A lane that hits its indirection line in the cycle in which an indirection
+beat is written is left pending (chf_bcache_ind), so the fill unit holds
+that write in the cycle that chf_bcache flags as the served lane's line
+read. The ``fill`` job proves the hold in the fill unit alone, and
+``decide_ind`` proves it against the lookup of the pinned line
+(``f_served_ind_unwritten``). The covers ``c_served_write_held`` and
+``c_served_beat_skid`` reach a served line read with a beat held, and with
+a second beat arriving behind it. With the flag tied low, as before the fix
+of design review row V6, ``f_served_ind_unwritten`` fails at step 4 of a
+BMC run. The flag itself is checked in simulation only
+(``a_served_read_unmet`` of chf_bcache).
+
+The cycle bound of a turn (T of the interface specification, section 5.4)
+is not proved by any job. A turn ends only at the holder's step end or slot
+free, which come from chf_rayq, so the cluster that carries that bound
+holds the MSHR file, the waiters, both lookup clusters and the fill unit,
+with the scheduler and the memory as assumptions and counters that reach
+T.
 
 The ``a_*`` checks of the cache units are compiled out of the formal read and
 run in simulation only. Among them, the following have no formal
