@@ -37,12 +37,17 @@ module fv_decide_ind
     input logic                                       lost_i,
     input logic          [     LANES-1:0]             wait_lanes_i,
     input logic          [     MSHRS-1:0]             fill_done_i,
-    input logic                                       install_i,
-    input logic          [    LINE_W-1:0]             install_key_i,
-    input logic          [ IND_WAY_W-1:0]             install_way_i,
-    input logic                                       install_error_i,
-    input logic                                       write_i,
-    input logic          [    DATA_W-1:0]             write_data_i,
+    input logic          [           1:0]             rd_beat_valid_i,
+    input mem_rd_beat_t  [           1:0]             rd_beat_i,
+    input logic          [     MSHRS-1:0]             mshr_live_i,
+    input logic          [     MSHRS-1:0]             mshr_poisoned_i,
+    input logic          [     MSHRS-1:0]             mshr_settled_i,
+    input logic          [     MSHRS-1:0]             mshr_error_i,
+    input logic          [     MSHRS-1:0]             mshr_ind_i,
+    input logic          [     MSHRS-1:0][LINE_W-1:0] mshr_key_i,
+    input logic          [     MSHRS-1:0][ WAY_W-1:0] mshr_way_i,
+    input logic          [     MSHRS-1:0]             poison_i,
+    input logic                                       fill_write_i,
     input logic                                       served_i,
     input logic                                       pin_take_i,
     input logic                                       pin_end_i
@@ -93,6 +98,65 @@ module fv_decide_ind
     read_lane_valid_q   <= lookup_lane_valid_q;
     read_lane_outside_q <= lookup_lane_outside_q;
   end
+
+  // ==========================================================================
+  // Fill path
+  // ==========================================================================
+
+  // The brick beats of the fill unit are left free, because only its
+  // indirection beat register meets the served lane's line read
+  logic                 served_lookup;
+  logic                 ind_install;
+  logic [   LINE_W-1:0] ind_install_key;
+  logic [IND_WAY_W-1:0] ind_install_way;
+  logic                 ind_install_error;
+  logic                 ind_write;
+  logic [   DATA_W-1:0] ind_data;
+
+  chf_bcache_fill #(
+      .CFG(CFG)
+  ) u_fill (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .rd_beat_valid_i      (rd_beat_valid_i),
+      .rd_beat_ready_o      (),
+      .rd_beat_i            (rd_beat_i),
+      .mshr_live_i          (mshr_live_i),
+      .mshr_poisoned_i      (mshr_poisoned_i),
+      .mshr_settled_i       (mshr_settled_i),
+      .mshr_error_i         (mshr_error_i),
+      .mshr_ind_i           (mshr_ind_i),
+      .mshr_key_i           (mshr_key_i),
+      .mshr_way_i           (mshr_way_i),
+      .poison_i             (poison_i),
+      .served_ahead_i       (1'b0),
+      .served_read_ahead_i  (served_lookup),
+      .fill_offer_o         (),
+      .fill_force_o         (),
+      .fill_way_o           (),
+      .fill_set_o           (),
+      .fill_beat_o          (),
+      .fill_data_o          (),
+      .fill_write_i         (fill_write_i),
+      .brick_free_o         (),
+      .brick_free_index_o   (),
+      .brick_error_o        (),
+      .brick_error_index_o  (),
+      .brick_install_o      (),
+      .brick_install_key_o  (),
+      .brick_install_way_o  (),
+      .brick_install_error_o(),
+      .ind_free_o           (),
+      .ind_free_index_o     (),
+      .ind_install_o        (ind_install),
+      .ind_install_key_o    (ind_install_key),
+      .ind_install_way_o    (ind_install_way),
+      .ind_install_error_o  (ind_install_error),
+      .ind_write_o          (ind_write),
+      .ind_data_o           (ind_data),
+      .fill_o               (),
+      .busy_o               ()
+  );
 
   // ==========================================================================
   // Indirection stages
@@ -150,12 +214,12 @@ module fv_decide_ind
       .direct_o           (),
       .join_o             (),
       .block_o            (),
-      .install_i          (install_i),
-      .install_key_i      (install_key_i),
-      .install_way_i      (install_way_i),
-      .install_error_i    (install_error_i),
-      .write_i            (write_i),
-      .write_data_i       (write_data_i),
+      .install_i          (ind_install),
+      .install_key_i      (ind_install_key),
+      .install_way_i      (ind_install_way),
+      .install_error_i    (ind_install_error),
+      .write_i            (ind_write),
+      .write_data_i       (ind_data),
       .status_o           (status),
       .slot_o             (),
       .tag_valid_o        (tag_valid),
@@ -179,7 +243,7 @@ module fv_decide_ind
 
   assign pin_set = pin_key_q[IND_SET_W-1:0];
   assign pin_tag = pin_key_q[LINE_W-1:IND_SET_W];
-  assign pin_take = install_i && pin_take_i && !pin_valid_q;
+  assign pin_take = ind_install && pin_take_i && !pin_valid_q;
   assign pin_inval = pin_valid_q && range_apply && pin_key_q >= range_low &&
       {1'b0, pin_key_q} < range_high;
 
@@ -195,8 +259,8 @@ module fv_decide_ind
 
   always_ff @(posedge clk_i) begin
     if (pin_take) begin
-      pin_key_q <= install_key_i;
-      pin_way_q <= install_way_i;
+      pin_key_q <= ind_install_key;
+      pin_way_q <= ind_install_way;
     end
   end
 
@@ -205,8 +269,8 @@ module fv_decide_ind
   // ==========================================================================
 
   // Lane 0 of the holder's turn pass at the lookup stage, then at the read
-  // stage, and its decision at the entry stage output
-  logic                served_lookup;
+  // stage, and its decision at the entry stage output. The lookup flag is
+  // also the fill unit's early flag of the served lane's line read.
   logic                served_pinned_q;
   logic                served_read_q;
   logic   [ LATENCY:0] served_hit_q;
@@ -224,7 +288,7 @@ module fv_decide_ind
     end else begin
       served_pinned_q <= served_lookup && pin_valid_q && lookup_key[0] == pin_key_q;
       served_read_q   <= served_lookup;
-      served_hit_q    <= {served_hit_q[LATENCY-1:0], served_pinned_q && !write_i};
+      served_hit_q    <= {served_hit_q[LATENCY-1:0], served_pinned_q};
     end
   end
 
@@ -264,7 +328,7 @@ module fv_decide_ind
       end else if (evict && seen_valid_q && evict_key == seen_key_q) begin
         seen_evicted_q <= 1'b1;
       end
-      if (pin_take) refilled_q <= seen_evicted_q && install_key_i == seen_key_q;
+      if (pin_take) refilled_q <= seen_evicted_q && ind_install_key == seen_key_q;
     end
   end
 
@@ -274,17 +338,15 @@ module fv_decide_ind
 
   logic [IND_SET_W-1:0] install_set;
 
-  assign install_set = install_key_i[IND_SET_W-1:0];
+  assign install_set = ind_install_key[IND_SET_W-1:0];
 
   always_comb begin
     if (rst_ni) begin
       // The MSHR file grants only a request that found a way
       assume (!grant_i || (request && request_found));
 
-      // An indirection fill installs into the way that its grant cleared and
-      // writes its data in the same cycle unless it answered an error
-      assume (!install_i || !tag_valid[install_set][install_way_i]);
-      assume (write_i == (install_i && !install_error_i));
+      // An indirection fill installs into the way that its grant cleared
+      assume (!ind_install || !tag_valid[install_set][ind_install_way]);
 
       // The pinned MSHR holds its way in the held mask of its set
       assume (!(pin_valid_q && request_set == pin_set) || held_i[pin_way_q]);
@@ -307,11 +369,14 @@ module fv_decide_ind
   // Properties
   // ==========================================================================
 
-  // The served lane's lookup of its pinned line hits, unless an indirection
+  // The served lane's lookup of its pinned line hits, and no indirection
   // fill writes in the cycle of its line read
   f_served_ind_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !served_pinned_q || write_i || served_state == STATE_LINE || served_state == STATE_ERROR);
+      !served_pinned_q || served_state == STATE_LINE || served_state == STATE_ERROR);
+
+  f_served_ind_unwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !served_read_q || !ind_write);
 
   f_served_ind_decided :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -352,9 +417,11 @@ module fv_decide_ind
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       served_hit_q[LATENCY] && refilled_q && pin_valid_q && pin_key_q == seen_key_q);
 
-  // The write meeting of the present RTL leaves the served lane pending
-  c_served_write_meeting :
+  c_served_write_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) served_pinned_q && u_fill.ind_hold);
+
+  c_served_beat_skid :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      served_pinned_q && write_i && served_state == STATE_PENDING);
+      served_pinned_q && u_fill.ind_hold && rd_beat_valid_i[1]);
 
 endmodule
