@@ -1431,6 +1431,17 @@ No fill beat is forced in the bank read  chf_bcache_brick and          smtbmc   
 cycle of the served lane                 chf_bcache_fill (``decide``)  yices       full proof
 (``f_served_beat_unforced``,
 ``l_force_settled``)
+A served lane whose indirection lookup   chf_bcache_ind and            smtbmc      k-induction, 5,   pass   85 (21)
+meets its pinned indirection line reads  chf_bcache_fill               bitwuzla    full proof
+that line at the pass, with no fill      (``decide_ind``)
+write in the cycle of its line read, and
+its entry stage gives a brick slot, a
+margin value or an error
+(``f_served_ind_hit``,
+``f_served_ind_unwritten``,
+``f_served_ind_decided``), because the
+pinned line keeps its way and tag
+(``l_pin_line``)
 The served lane's indirection line read  chf_bcache_fill (``fill``)    smtbmc      k-induction, 4,   pass   17 (5)
 never meets a write, a free or an                                      yices       full proof
 install (``f_served_read_unmet``), a
@@ -1456,19 +1467,20 @@ proof and passes only when every cover statement of the harness is reached.
 The step column gives the step in which the last cover was reached, and
 times are given as for the proofs.
 
-=================== =============== ===== ====== ==== ====== =========
-Job                 Engine          Depth Covers Step Result Time
-=================== =============== ===== ====== ==== ====== =========
-``mshr_cover``      smtbmc yices    16    2      3    pass   2 (1)
-``waiters_cover``   smtbmc bitwuzla 24    14     13   pass   125 (123)
-``decide_cover``    smtbmc yices    12    10     6    pass   25 (13)
-``cone_step_cover`` smtbmc yices    52    5      48   pass   176 (46)
-``cone_t_cover``    smtbmc yices    52    3      48   pass   105 (49)
-``epoch_cover``     smtbmc yices    42    9      39   pass   74 (27)
-``fold_cover``      smtbmc yices    28    10     25   pass   92 (40)
-``sched_cover``     smtbmc yices    16    11     13   pass   153 (61)
-``fill_cover``      smtbmc yices    12    5      5    pass   6 (1)
-=================== =============== ===== ====== ==== ====== =========
+==================== =============== ===== ====== ==== ====== =========
+Job                  Engine          Depth Covers Step Result Time
+==================== =============== ===== ====== ==== ====== =========
+``mshr_cover``       smtbmc yices    16    2      3    pass   2 (1)
+``waiters_cover``    smtbmc bitwuzla 24    14     13   pass   125 (123)
+``decide_cover``     smtbmc yices    12    10     6    pass   25 (13)
+``cone_step_cover``  smtbmc yices    52    5      48   pass   176 (46)
+``cone_t_cover``     smtbmc yices    52    3      48   pass   105 (49)
+``epoch_cover``      smtbmc yices    42    9      39   pass   74 (27)
+``fold_cover``       smtbmc yices    28    10     25   pass   92 (40)
+``sched_cover``      smtbmc yices    16    11     13   pass   153 (61)
+``fill_cover``       smtbmc yices    12    5      5    pass   6 (1)
+``decide_ind_cover`` smtbmc yices    16    10     8    pass   76 (20)
+==================== =============== ===== ====== ==== ====== =========
 
 The first three rows were not run again on this tree. Among them,
 ``c_served_wait``, ``c_decide_keep`` and ``c_hold_error_end`` reach the
@@ -1521,7 +1533,14 @@ and ``decide_cover`` were run alone by ``scripts/formal.sh decide
 decide_cover`` at a load average of about 19. The ``fill`` row and
 ``fill_cover`` were run by ``JOBS=2 scripts/formal.sh fill fill_cover`` at a
 load average of about 16. ``fill_cover`` reaches a held write (``c_held``)
-and the beat-ready drop (``c_ready_drop``).
+and the beat-ready drop (``c_ready_drop``). ``decide_ind`` runs on bitwuzla
+because yices had not closed step 5 of the base case after three minutes, in
+a run made before the fill unit joined that cluster. The ``decide_ind`` row
+and ``decide_ind_cover`` were run by ``JOBS=2 scripts/formal.sh decide_ind
+decide_ind_cover`` at a load average of about 22. After them ``decide``,
+``decide_cover``, ``waiters`` and ``mshr`` passed again on this tree, run by
+``JOBS=2 scripts/formal.sh`` at a load average of about 25, in 95 s (16),
+39 s (13), 550 s (270) and 6 s (1).
 
 10.3 Assumptions
 ----------------
@@ -1576,6 +1595,17 @@ decide      The stage valids follow the pass carry of chf_bcache. The MSHR
             fill FIFO stays settled from its first settled cycle until it is
             taken. Every other input of the two units is free, the flag that
             marks the holder's first pass at the brick lookup stage included.
+decide_ind  The stage valids and the lane valid and outside flags follow the
+            pass carry of chf_bcache. The MSHR file grants only a request that
+            found a way, and an indirection fill installs into a way that
+            holds no valid line. The pin stands for the indirection MSHR that
+            the served lane's kept record names. It is taken at any
+            indirection install, ends in any cycle and at a range invalidate
+            that covers its key, and while it stands the held mask of a
+            request in its set contains the pinned way. The fill unit's flag
+            of the served lane's line read is the harness's served flag at
+            the lookup stage. Every other input of the two units is free, the
+            served flag included.
 fill        The served lane's indirection line read is never flagged in two
             cycles running, and the memory keeps an indirection beat that was
             not taken. Every other input of chf_bcache_fill is free.
@@ -1656,14 +1686,41 @@ Three links of the bound are not proved. The harness pin stands for
 clusters rests on that pairing. The served lane is taken to look up the key
 of the MSHR that its kept record names, because one candidate of one step
 maps to one brick slot under the admission epoch. The pass must also find
-its indirection entry. An indirection line that the lane found resident is
-not pinned, and its eviction costs the extra round that the design document
-(section 7.5) counts once per lane. A lane that hits its indirection line in
-the cycle in which an indirection beat is written is also left pending
-(chf_bcache_ind). The ``fill`` job proves that the write is held in the
-cycle that chf_bcache flags as the served lane's line read. The flag itself
-is checked in simulation only (``a_served_read_unmet`` of chf_bcache). Removing any one of the harness assumptions
-alone leaves the induction of ``decide`` failing.
+its indirection entry, which the ``decide_ind`` job covers below. Removing
+any one of the harness assumptions alone leaves the induction of ``decide``
+failing.
+
+The ``decide_ind`` job proves the same step on the indirection side. A pass
+of the holder whose served lane looks up the indirection line that its kept
+record pins reads that line, and the lane leaves the entry stage with a
+brick slot, a margin value or an error. An indirection line that the lane
+found resident is not pinned and can be evicted while the lane waits in the
+brick cache. The lane then misses on it once more, and its new wait takes a
+kept record, whose line the job shows to keep its way and tag until the pin
+ends (``l_pin_line``), so the eviction costs the lane one extra round and
+happens once. The cover ``c_decided_after_eviction`` reaches a served lane
+decided on a line that it had found resident, that a grant then evicted and
+that a fill installed again. With the held-mask assumption removed,
+``l_pin_line`` fails at step 5 of a BMC run.
+
+A lane that hits its indirection line in the cycle in which an indirection
+beat is written is left pending (chf_bcache_ind), so the fill unit holds
+that write in the cycle that chf_bcache flags as the served lane's line
+read. The ``fill`` job proves the hold in the fill unit alone, and
+``decide_ind`` proves it against the lookup of the pinned line
+(``f_served_ind_unwritten``). The covers ``c_served_write_held`` and
+``c_served_beat_skid`` reach a served line read with a beat held, and with
+a second beat arriving behind it. With the flag tied low, as before the fix
+of design review row V6, ``f_served_ind_unwritten`` fails at step 4 of a
+BMC run. The flag itself is checked in simulation only
+(``a_served_read_unmet`` of chf_bcache).
+
+The cycle bound of a turn (T of the interface specification, section 5.4)
+is not proved by any job. A turn ends only at the holder's step end or slot
+free, which come from chf_rayq, so the cluster that carries that bound
+holds the MSHR file, the waiters, both lookup clusters and the fill unit,
+with the scheduler and the memory as assumptions and counters that reach
+T.
 
 The ``a_*`` checks of the cache units are compiled out of the formal read and
 run in simulation only. Among them, the following have no formal
