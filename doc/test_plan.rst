@@ -1446,6 +1446,15 @@ own data (``f_beat_order``,
 drops only for a second hold within a
 run of beats (``f_ready_drop``,
 ``l_ind_state``)
+Every priority turn ends within 2,832    chf_bcache_turn               smtbmc      k-induction, 8,   pass   23 (8)
+cycles of its take                       (``turn_end``)                bitwuzla    full proof
+(``f_turn_ends``), under the pass
+period, wait and write-back bounds of
+section 10.3, because the cycles spent
+stay within the lanes decided, the
+passes of the served lane and the
+cycles since its last pass (``l_age``,
+``l_phase``, ``l_tries``)
 ======================================== ============================= =========== ================= ====== ========
 
 The waiters job now also holds the turn and the wait records
@@ -1461,7 +1470,12 @@ s (1). Among them, ``c_served_wait``, ``c_decide_keep`` and
 ``c_hold_error_end`` reach the cases that ``f_served_wait_kept``,
 ``f_decided_record_stays`` and ``f_hold_error_end`` constrain, and
 ``fill_cover`` reaches a held write (``c_held``) and the beat-ready drop
-(``c_ready_drop``). A complete ``make formal`` was not run on this tree. The
+(``c_ready_drop``). The ``turn_end_cover`` job (depth 30, bitwuzla) reaches
+the 8 cover statements of its harness and of chf_bcache_turn within 10
+steps in 33 s (12), among them ``c_turn_ends_after_fill``, a turn that writes
+back after its served lane was decided behind its own brick fill. Both
+were run by ``JOBS=2 scripts/formal.sh turn_end turn_end_cover`` at a load
+average of about 19. A complete ``make formal`` was not run on this tree. The
 t property of the cone is bounded because k-induction through the 46-cycle
 pipeline, whose longest side-band delay sits on a RAM, did not finish within
 ten minutes. The depth of 64 cycles covers the reset and a full pass of the
@@ -1554,6 +1568,21 @@ waiters     MSHRs are allocated when idle, at most one per cycle, then filled
             indirection cache of its group, and not while a kept record names
             an MSHR whose fill is still due. Steps end and slots are freed
             only with no pass group of the ray in flight.
+turn_end    Every ray has at most one pass group between its issue and its
+            first pass at the brick allocation stage, which comes within 4
+            cycles of the issue, and a group's later passes are left out. The
+            holder issues within 16 cycles of its last pass, or of the event
+            that the pass waited for, and does not issue while it waits. Each
+            wait ends within 8 cycles, which stands for the own fill under
+            the memory bound, and for a reservation, a way or a write response
+            under the MSHR file's priority to the holder. The pass after the
+            served lane's own brick fill decides it, which stands for the
+            ``decide`` and ``decide_ind`` jobs and for ``f_kept_stays`` and
+            ``f_wake_bound`` of the waiters job. A lane waits at most 9 times
+            for anything else, which is the count of section 5.4 of the
+            interface specification and is not proved. A step has at most 8
+            lanes and writes back within 16 cycles of its last decision.
+            Every other input of chf_bcache_turn is free.
 =========== ===================================================================
 
 10.4 Limits
@@ -1633,12 +1662,32 @@ of design review row V6, ``f_served_ind_unwritten`` fails at step 4 of a
 BMC run. The flag itself is checked in simulation only
 (``a_served_read_unmet`` of chf_bcache).
 
-The cycle bound of a turn (T of the interface specification, section 5.4)
-is not proved by any job. A turn ends only at the holder's step end or slot
-free, which come from chf_rayq, so the cluster that carries that bound
-holds the MSHR file, the waiters, both lookup clusters and the fill unit,
-with the scheduler and the memory as assumptions and counters that reach
-T.
+The ``turn_end`` job proves the cycle bound of a turn in a reduced form.
+Its cluster is chf_bcache_turn alone, and the lookup outcome of each turn
+pass is a free input under the assumptions of section 10.3. The proof shows
+that the turn logic itself carries every decided lane to the next one and
+ends the turn at the write-back (the take arms the holder's next issue, the
+armed first pass decides the served lane, and the step end ends the turn).
+The figure follows the terms of T = 8 C + L in the interface specification
+(section 5.4). Each of the 8 lanes takes at most 11 passes, 10 waits and the
+deciding pass, as C counts them. Every pass is charged 32 cycles, which is
+a group in flight at the take (4), one wait (8), the holder's pass period
+(16) and the issue to the brick stage (4), so 8 x 11 x 32 + 16 gives 2,832
+cycles, with the write-back of 16 cycles in place of L. T has the same
+form with each wait and pass at the build's own term (Ra, Rb, Rc and Pb),
+and it was not proved at those figures.
+
+Three links of this bound are not proved. The count of 9 waits other than
+the own brick fill is the argument of section 5.4 of the interface
+specification. The wait lengths stand for the MSHR file, the memory and the
+other rays' passes, because chf_bcache_mshr and chf_bcache_waiters are not
+in the cluster, so the priority of the holder's request and the held set
+(``f_one_reservation``, ``f_holder_first``, ``f_held_set``) are paired with
+this job only by argument. The deciding pass after the own fill rests on the
+``decide`` and ``decide_ind`` jobs in the same way. The job depends on the
+RTL. On a copy whose take never arms the holder's issue, ``l_phase`` fails
+at step 6 of the base case, and on a copy that never decides the served
+lane ``l_age`` fails at step 7 of the base case.
 
 The ``a_*`` checks of the cache units are compiled out of the formal read and
 run in simulation only. Among them, the following have no formal
