@@ -1446,7 +1446,7 @@ own data (``f_beat_order``,
 drops only for a second hold within a
 run of beats (``f_ready_drop``,
 ``l_ind_state``)
-Every priority turn ends within 2,832    chf_bcache_turn               smtbmc      k-induction, 8,   pass   23 (8)
+Every priority turn ends within 2,832    chf_bcache_turn               smtbmc      k-induction, 8,   pass   24 (8)
 cycles of its take                       (``turn_end``)                bitwuzla    full proof
 (``f_turn_ends``), under the pass
 period, wait and write-back bounds of
@@ -1471,9 +1471,10 @@ s (1). Among them, ``c_served_wait``, ``c_decide_keep`` and
 ``f_decided_record_stays`` and ``f_hold_error_end`` constrain, and
 ``fill_cover`` reaches a held write (``c_held``) and the beat-ready drop
 (``c_ready_drop``). The ``turn_end_cover`` job (depth 30, bitwuzla) reaches
-the 8 cover statements of its harness and of chf_bcache_turn within 10
-steps in 33 s (12), among them ``c_turn_ends_after_fill``, a turn that writes
-back after its served lane was decided behind its own brick fill. Both
+the 9 cover statements of its harness and of chf_bcache_turn within 15
+steps in 63 s (27), among them ``c_turn_ends_after_fill``, a turn that writes
+back after its served lane was decided behind its own brick fill, and
+``c_lane_after_waits``, a served lane decided after three waits. Both
 were run by ``JOBS=2 scripts/formal.sh turn_end turn_end_cover`` at a load
 average of about 19. A complete ``make formal`` was not run on this tree. The
 t property of the cone is bounded because k-induction through the 46-cycle

@@ -422,6 +422,9 @@ module fv_turn_end
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       turn_end && fill_decided_q && lanes_q == '0 && step_end_valid_i);
 
+  c_lane_after_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) served_done && tries_q >= 4'd3);
+
   logic unused;
   assign unused = ^{take_ray};
 
