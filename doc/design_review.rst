@@ -1080,9 +1080,8 @@ The following table gives the findings.
      - Low
      - The request and the hold also end in the cycle in which the holder
        leaves the masks after a lane error, as the design already does
-     - ``dv/unit/bcache_turn`` (``turn_error_line``) for the end of the
-       hold. The end of the request is not covered, because the served lane
-       of the case blocks on the held set and sets no request
+     - ``dv/unit/bcache_turn`` (``turn_error_line`` for the end of the
+       hold, ``turn_error_request`` for the end of the request)
    * - R3
      - The holder's lanes 0 and 2 hit one brick line. Lane 0 decides the
        served lane in pass 1, lane 2 needs a third sub-bank entry and
@@ -1122,9 +1121,10 @@ The following table gives the findings.
        becomes F + U + 2 + 2 Pa, which gives T 323,996 and W 84,306,820 in
        the full build and T 226,140 and W 15,382,212 in the layout build
        (interface specification, section 5.4)
-     - Reading. The watchdogs of ``dv/unit/bcache_turn`` and
-       ``cache_turns`` are computed from the new Ra, and no case drives
-       every MSHR reserved at the request
+     - ``dv/unit/bcache_turn`` (``turn_all_reserved``, whose served lane
+       must allocate within Ra of its miss). The watchdogs of
+       ``dv/unit/bcache_turn`` and ``cache_turns`` are computed from the new
+       Ra
    * - V2
      - The watchdog figures that the test plan gave for ``turn_overfill``
        at 120-cycle fills matched U = max(Pa, E), the U before R4
@@ -1168,4 +1168,5 @@ The following table gives the findings.
      - None in this release. A fix holds an indirection write for one cycle
        when it meets the served lane's indirection lookup, as the brick
        fill already does for the served lane's bank read
-     - Known issue. No case drives it
+     - ``dv/unit/bcache_turn`` (``turn_ind_write``, which fails on this
+       tree)

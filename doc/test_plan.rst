@@ -619,6 +619,30 @@ Case                     Row  Stimulus
                               is a multiple of the way count (the layout build). With
                               eight ways the two rows fall on different sub-banks, so
                               lane 2 never needs a third entry
+``turn_ind_write``       V6   The starved ray holds the turn on the held set, and a
+                              second ray is starved there behind it. Before each pass
+                              of the holder six other rays miss on new indirection lines
+                              whose fills are held. The fills are then returned one a
+                              cycle, with the holder's issue zero to two cycles after the
+                              first, so that one of them is written in the cycle of its
+                              indirection lookup. The served lane must be decided and the
+                              turn must end within T, taken at a fill latency of 100
+                              cycles
+``turn_all_reserved``    V1   The starved ray holds the turn on the held set while the
+                              file is full and seven waiters are in the full-file mask. A
+                              way and six MSHRs are given back together, and the holder is
+                              kept from issuing until each freed MSHR is reserved for a
+                              waiter. The waiters issue R after their wake-ups. The
+                              holder's served lane then meets the full file and must
+                              allocate within Ra of its issue
+``turn_error_request``   R2   The starved ray's served lane meets the full file, so its
+                              request is set when it takes the turn, and its other lane
+                              merges on a fill that returns with an error. Its first
+                              group of the turn ends on the error line, and the error
+                              pass returns after 1,500 cycles. An MSHR freed after the
+                              error pass must reach a ray of the full-file mask before
+                              the DONE write-back, because the request ends one cycle
+                              after the error pass
 ======================== ==== ============================================================
 
 No case yet drives design review row R4 (section 11), a way of the held
@@ -632,10 +656,10 @@ arrives, so the offsets must be found by trial at the ports, and that was
 not done. Until then the two-group limit on the pin is checked only by
 ``make model`` and by the watchdogs of the random cases.
 
-Row R2 (section 11) is driven by ``turn_error_line`` for the hold only. In
-that sequence the holder's served lane is blocked on the held set at its
-error pass, so its full-file request is not set, and the end of the request
-one cycle after the error pass is not seen at the ports.
+Row R2 (section 11) is driven by ``turn_error_line`` for the end of the hold
+and by ``turn_error_request`` for the end of the request. Without that end the
+freed MSHR would be reserved for the holder, which issues no further pass, and
+the waiter would allocate only after the turn ends.
 
 3.6 Scene-change stress
 -----------------------

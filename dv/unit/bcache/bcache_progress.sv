@@ -37,6 +37,12 @@ module bcache_progress
   //    and holds the set
   // 10 (R3): its lanes 0 and 2 are on one brick, lane 0 is decided by a hit
   //    and lane 2 replays for a third sub-bank entry
+  // 11 (V6): indirection fills of other rays meet its served lane's
+  //    indirection lookup on every pass of its turn
+  // 12 (V1): every MSHR that frees is reserved for a waiter when its served
+  //    lane misses
+  // 13 (R2): it waits on a full file with its request set and is finished
+  //    by an error line, and the next MSHR freed must reach a waiter
   localparam int CASE_C4 = 0;
   localparam int CASE_G1 = 1;
   localparam int CASE_G2 = 2;
@@ -48,7 +54,10 @@ module bcache_progress
   localparam int CASE_R1 = 8;
   localparam int CASE_D5 = 9;
   localparam int CASE_R3 = 10;
-  localparam int CASES = 11;
+  localparam int CASE_V6 = 11;
+  localparam int CASE_V1 = 12;
+  localparam int CASE_R2 = 13;
+  localparam int CASES = 14;
 
   int case_now;
 
@@ -214,7 +223,10 @@ module bcache_progress
         "turn_overfill",
         "turn_prior_record",
         "turn_hold_start",
-        "turn_same_line"
+        "turn_same_line",
+        "turn_ind_write",
+        "turn_all_reserved",
+        "turn_error_request"
     };
     return names[case_now];
   endfunction
@@ -1628,6 +1640,311 @@ module bcache_progress
     end
   endtask
 
+  // Case 11: the first starved ray holds the turn on the held set. Before
+  // each of its passes six other rays miss on new indirection lines, whose
+  // fills then arrive one a cycle around the holder's indirection lookup.
+  // The holder's issue moves by one cycle against the first fill from pass
+  // to pass, because the ports do not show the cycle of the lookup.
+  task automatic ind_write_case();
+    localparam int FEEDERS = 6;
+    localparam int FEED_BASE = SECOND + 1;
+    localparam int SERVED_LATENCY = 40;
+    localparam int CASE_LATENCY = 100;
+    localparam int OFFSETS = 3;
+    int served_slot;
+    int feed_slot;
+    int e_served;
+    int feed_ray[FEEDERS];
+    int feed_line[FEEDERS];
+    int next_feeder;
+    int passes;
+    int pending_passes;
+    int requests;
+    int start;
+    bit over;
+
+    set_bounds(CASE_LATENCY);
+    served_slot = fresh_slot(HELD_SET);
+    feed_slot = fresh_slot(EVICT_SET);
+    e_served = fresh_entry(1, served_slot);
+    slot_latency[served_slot] = SERVED_LATENCY;
+    slot_latency[feed_slot] = SERVED_LATENCY;
+
+    // Turn on the held set, and a second ray starved behind it
+    hold_set(HOLDER, WAYS);
+    wait_requests(WAYS, "the holders");
+    admit(FIRST, e_served);
+    start = cycle;
+    while (!(turn_held && turn_holder == FIRST) && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (!(turn_held && turn_holder == FIRST))
+      fail("setup: the first starved ray did not take the turn");
+    admit(SECOND, e_second);
+    settle(300);
+    mark_starved(SECOND);
+
+    // The way comes back while the holder is kept from issuing
+    ray_gate[FIRST] = 1'b1;
+    watch(FIRST);
+    return_fill(HOLDER);
+
+    passes = 0;
+    pending_passes = 0;
+    next_feeder = 0;
+    over = 1'b0;
+    while (ray_done_at[FIRST] < 0 && !over) begin
+      while (ray_state[FIRST] != RAY_READY && ray_done_at[FIRST] < 0 && !over) begin
+        @(negedge clk);
+        over = cycle - turn_started > turn_bound + 1;
+      end
+      if (ray_state[FIRST] != RAY_READY || over) break;
+      if (passes > 0 && ray_pending[FIRST][0]) pending_passes++;
+
+      // Feeders miss on new lines, whose fills are held
+      requests = line_requests;
+      for (int f = 0; f < FEEDERS; f++) begin
+        int entry;
+        int r;
+        r = -1;
+        while (r < 0) begin
+          for (int k = 0; k < RAYS - FEED_BASE && r < 0; k++) begin
+            int slot;
+            slot = FEED_BASE + (next_feeder + k) % (RAYS - FEED_BASE);
+            if (ray_state[slot] == RAY_FREE) r = slot;
+          end
+          if (r < 0) @(negedge clk);
+        end
+        next_feeder = (r - FEED_BASE + 1) % (RAYS - FEED_BASE);
+        entry = fresh_entry((passes * FEEDERS + f) % IND_SETS, feed_slot, 1'b1);
+        feed_line[f] = entry_line(entry);
+        feed_ray[f] = r;
+        line_held[feed_line[f]] = 1'b1;
+        admit(r, entry, -1, -1, -1, 1'b0);
+      end
+      start = cycle;
+      while (line_requests < requests + FEEDERS && cycle - start < SETUP_LIMIT) @(negedge clk);
+      if (line_requests < requests + FEEDERS) begin
+        fail($sformatf("setup: %0d of %0d feeder lines requested", line_requests - requests, FEEDERS
+             ));
+      end
+      settle(IND_LATENCY);
+
+      // Fills one a cycle, and the holder's issue up to two cycles after the first
+      for (int f = 0; f < FEEDERS; f++) ray_gate[feed_ray[f]] = 1'b1;
+      for (int f = 0; f < FEEDERS; f++) line_held[feed_line[f]] = 1'b0;
+      settle(passes % OFFSETS);
+      ray_gate[FIRST] = 1'b0;
+      while (ray_state[FIRST] == RAY_READY) @(negedge clk);
+      ray_gate[FIRST] = 1'b1;
+      settle(FEEDERS + 4);
+      for (int f = 0; f < FEEDERS; f++) ray_gate[feed_ray[f]] = 1'b0;
+      passes++;
+    end
+    ray_gate[FIRST] = 1'b0;
+    $display("%s: %0d passes of the holder met fills, %0d left its served lane pending", label(),
+             passes, pending_passes);
+    if (ray_done_at[FIRST] < 0) begin
+      fail($sformatf(
+           "the served lane of ray %0d was not decided within T = %0d cycles of its turn",
+           FIRST,
+           turn_bound
+           ));
+    end
+    for (int h = 1; h < WAYS; h++) return_fill(HOLDER + h);
+    finish_case(0, RAYS);
+  endtask
+
+  // Case 12: the first starved ray holds the turn on the held set. A way
+  // and MSHRs are given back together while waiters fill the full-file
+  // mask, and the holder is kept from issuing until every MSHR that freed
+  // is reserved for a waiter. Its served lane then misses and meets the
+  // full file. The waiters issue at most R after their wake-ups.
+  task automatic all_reserved_case();
+    localparam int RELEASED = FILLERS < 6 ? FILLERS : 6;
+    localparam int WAITER_BASE = FILLER + FILLERS;
+    localparam int RESERVED = RELEASED + 1;
+    localparam int WAITER_LATENCY = 200;
+    chf_turn_bound_pkg::turn_terms_t terms;
+    int e_reserved[RESERVED];
+    int woken;
+    int waiting;
+    int miss_at;
+    int start;
+    bit woken_seen[RESERVED];
+
+    terms = chf_turn_bound_pkg::turn_terms(RAYS, STEP_LOOP, BRICK_LATENCY_MAX);
+
+    // The waiters' entries go on the holder's indirection line, which its
+    // first pass reads, because an indirection miss with the file full
+    // would take the reserved MSHR before the brick miss does
+    for (int w = 0; w < RESERVED; w++) begin
+      int set;
+      set = (HELD_SET + 1 + w) % SETS;
+      if (set == HELD_SET) set = (set + 1) % SETS;
+      e_reserved[w] = fresh_entry(1, fresh_slot(set));
+      slot_latency[entry_slot[e_reserved[w]]] = WAITER_LATENCY;
+    end
+
+    // Turn on the held set, then a full file and its waiters
+    hold_set(HOLDER, WAYS);
+    wait_requests(WAYS, "the holders");
+    admit(FIRST, e_first);
+    start = cycle;
+    while (!(turn_held && turn_holder == FIRST) && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (!(turn_held && turn_holder == FIRST))
+      fail("setup: the first starved ray did not take the turn");
+    fill_file(FILLER, FILLERS);
+    wait_requests(MSHRS, "the fillers");
+    for (int w = 0; w < RESERVED; w++) begin
+      ray_wake_delay[WAITER_BASE+w] = int'(terms.ready_wait);
+      admit(WAITER_BASE + w, e_reserved[w]);
+      settle(3);
+    end
+    settle(300);
+    if (brick_requests != MSHRS) fail("setup: a waiter allocated with the file full");
+    for (int w = 0; w < RESERVED; w++) mark_starved(WAITER_BASE + w);
+
+    // A way and the released MSHRs come back while the holder is kept back
+    ray_gate[FIRST] = 1'b1;
+    watch(FIRST);
+    return_fill(HOLDER);
+    for (int f = FILLER; f < FILLER + RELEASED; f++) return_fill(f);
+    for (int w = 0; w < RESERVED; w++) woken_seen[w] = 1'b0;
+    woken = 0;
+    start = cycle;
+    while (woken < RESERVED && cycle - start < SETUP_LIMIT) begin
+      @(negedge clk);
+      for (int w = 0; w < RESERVED; w++) begin
+        if (!woken_seen[w] && ray_state[WAITER_BASE+w] != RAY_PARKED) begin
+          woken_seen[w] = 1'b1;
+          woken++;
+        end
+      end
+    end
+
+    // Reservations not yet carried by a pass
+    waiting = 0;
+    for (int w = 0; w < RESERVED; w++) begin
+      if (ray_state[WAITER_BASE+w] == RAY_READY) waiting++;
+    end
+    $display("%s: holder issues at cycle %0d with %0d of %0d waiters woken, %0d not yet issued",
+             label(), cycle, woken, RESERVED, waiting);
+    if (waiting < RESERVED) begin
+      fail($sformatf(
+           "setup: %0d of %0d reservations wait for their rays at the holder's miss",
+           waiting,
+           RESERVED
+           ));
+    end
+    if (ray_state[FIRST] != RAY_READY)
+      fail("setup: the holder was not woken by the way given back");
+    miss_at = cycle;
+    ray_gate[FIRST] = 1'b0;
+
+    // The served lane waits for an MSHR, at most Ra
+    start = cycle;
+    while (!slot_requested.exists(
+        entry_slot[e_first]
+    ) && cycle - start < CASE_LIMIT) begin
+      @(negedge clk);
+    end
+    if (!slot_requested.exists(entry_slot[e_first])) begin
+      fail("the served lane never allocated");
+    end else begin
+      $display("%s: served lane allocated %0d cycles after its miss, Ra = %0d", label(),
+               cycle - miss_at, terms.mshr_wait);
+      if (cycle - miss_at > terms.mshr_wait) begin
+        fail($sformatf(
+             "the served lane waited %0d cycles for an MSHR, more than Ra = %0d",
+             cycle - miss_at,
+             terms.mshr_wait
+             ));
+      end
+    end
+    for (int h = 1; h < WAYS; h++) return_fill(HOLDER + h);
+    for (int f = FILLER + RELEASED; f < FILLER + FILLERS; f++) return_fill(f);
+    finish_case(0, WAITER_BASE + RESERVED);
+  endtask
+
+  // Case 13: the first starved ray's served lane waits on a full file with
+  // its request set, and its other lane hits an error line in its first
+  // group of the turn. One MSHR is freed after that error pass, and a
+  // waiter of the full-file mask must allocate it before the holder's DONE
+  // write-back, because the request ends one cycle after the error pass.
+  task automatic error_request_case();
+    localparam int ERROR_RETURN_DELAY = 1500;
+    localparam int OWNER = 0;
+    localparam int HOLDER_RAY = 1;
+    localparam int CLAIMER = 2;
+    localparam int FILL_BASE = 3;
+    int error_slot;
+    int error_entry;
+    int e_served;
+    int e_claimer;
+    int claimer_slot;
+    int error_at;
+    int claimed_at;
+    int start;
+
+    error_slot = fresh_slot(EVICT_SET);
+    slot_held[error_slot] = 1'b1;
+    slot_error[error_slot] = 1'b1;
+    error_entry = fresh_entry(2, error_slot);
+    e_served = fresh_entry(2, fresh_slot(HELD_SET));
+    // On the owner's indirection line, so the claimer misses in the brick cache only
+    e_claimer = fresh_entry(2, fresh_slot((HELD_SET + 3) % SETS));
+    claimer_slot = entry_slot[e_claimer];
+
+    // The owner finishes on the error line and pins it until its slot is freed
+    ray_free_delay[OWNER] = HELD_FREE_DELAY;
+    admit(OWNER, error_entry, -1, -1, -1, 1'b0);
+    wait_requests(1, "the error line");
+    fill_file(FILL_BASE, MSHRS - 1);
+    wait_requests(MSHRS, "the fillers");
+
+    // Lane 0 meets the full file, lane 1 merges on the error fill
+    ray_error_delay[HOLDER_RAY] = ERROR_RETURN_DELAY;
+    cover_error_full = 0;
+    admit(HOLDER_RAY, e_served, error_entry);
+    start = cycle;
+    while (ray_state[HOLDER_RAY] == RAY_READY && cycle - start < SETUP_LIMIT) @(negedge clk);
+    settle(10);
+    slot_held[error_slot] = 1'b0;
+    while (!(turn_held && turn_holder == HOLDER_RAY) && cycle - start < SETUP_LIMIT) @(negedge clk);
+    if (!(turn_held && turn_holder == HOLDER_RAY)) fail("setup: the holder did not take the turn");
+    slot_held[claimer_slot] = 1'b1;
+    admit(CLAIMER, e_claimer);
+
+    // The error pass, then an MSHR frees for the claimer
+    while (!ray_error[HOLDER_RAY] && ray_done_at[HOLDER_RAY] < 0 && cycle - start < CASE_LIMIT) begin
+      @(negedge clk);
+    end
+    error_at = cycle;
+    if (!ray_error[HOLDER_RAY]) fail("setup: the holder did not finish on the error line");
+    if (cover_error_full == 0) begin
+      fail(
+          "not covered: holder finished by an error line while its served lane waits on a full file");
+    end
+    if (slot_requested.exists(claimer_slot))
+      fail("setup: the claimer allocated with the file full");
+    mark_starved(CLAIMER);
+    settle(TURN_GRACE);
+    return_fill(FILL_BASE);
+    while (!slot_requested.exists(claimer_slot) && ray_done_at[HOLDER_RAY] < 0) @(negedge clk);
+    claimed_at = slot_requested.exists(claimer_slot) ? cycle : -1;
+    if (!slot_requested.exists(claimer_slot)) begin
+      fail($sformatf(
+           "ray %0d took no MSHR between the error pass of ray %0d and its DONE write-back",
+           CLAIMER,
+           HOLDER_RAY
+           ));
+    end
+    for (int f = FILL_BASE + 1; f < FILL_BASE + MSHRS - 1; f++) return_fill(f);
+    return_fill(CLAIMER);
+    finish_case(0, FILL_BASE + MSHRS - 1);
+    $display("%s: error pass at cycle %0d, claimer fill at %0d, DONE write-back at %0d", label(),
+             error_at, claimed_at, ray_done_at[HOLDER_RAY]);
+  endtask
+
   // Case 7: every ray slot steps on random candidates, most of them on
   // four sets with three lines for every way, under random memory latency
   task automatic overfill_case();
@@ -1744,6 +2061,9 @@ module bcache_progress
         CASE_R1: prior_record_case();
         CASE_D5: hold_start_case();
         CASE_R3: same_line_case();
+        CASE_V6: ind_write_case();
+        CASE_V1: all_reserved_case();
+        CASE_R2: error_request_case();
         default: ;
       endcase
       $display("%s: done by cycle %0d with %0d errors, %0d turns, longest turn %0d cycles,",
