@@ -1767,11 +1767,14 @@ module bcache_progress
     int e_reserved[RESERVED];
     int woken;
     int waiting;
+    int served_slot;
     int miss_at;
+    int settled_at;
     int start;
     bit woken_seen[RESERVED];
 
     terms = chf_turn_bound_pkg::turn_terms(RAYS, STEP_LOOP, BRICK_LATENCY_MAX);
+    served_slot = entry_slot[e_first];
 
     // The waiters' entries go on the holder's indirection line, which its
     // first pass reads, because an indirection miss with the file full
@@ -1810,6 +1813,7 @@ module bcache_progress
     for (int f = FILLER; f < FILLER + RELEASED; f++) return_fill(f);
     for (int w = 0; w < RESERVED; w++) woken_seen[w] = 1'b0;
     woken = 0;
+    settled_at = -1;
     start = cycle;
     while (woken < RESERVED && cycle - start < SETUP_LIMIT) begin
       @(negedge clk);
@@ -1819,6 +1823,19 @@ module bcache_progress
           woken++;
         end
       end
+      if (settled_at < 0 && woken >= RELEASED && ray_state[FIRST] == RAY_READY) settled_at = cycle;
+      if (settled_at >= 0 && cycle - settled_at > TURN_GRACE) break;
+    end
+
+    // The way given back freed the holder's MSHR, which must reach the last waiter
+    if (woken < RESERVED) begin
+      fail($sformatf(
+           "%0d of %0d waiters stay in the full-file mask %0d cycles after the way and %0d MSHRs were given back",
+           RESERVED - woken,
+           RESERVED,
+           cycle - settled_at,
+           RELEASED
+           ));
     end
 
     // Reservations not yet carried by a pass
@@ -1828,13 +1845,7 @@ module bcache_progress
     end
     $display("%s: holder issues at cycle %0d with %0d of %0d waiters woken, %0d not yet issued",
              label(), cycle, woken, RESERVED, waiting);
-    if (waiting < RESERVED) begin
-      fail($sformatf(
-           "setup: %0d of %0d reservations wait for their rays at the holder's miss",
-           waiting,
-           RESERVED
-           ));
-    end
+    if (waiting < woken) fail("setup: a waiter carried its reservation before the holder's miss");
     if (ray_state[FIRST] != RAY_READY)
       fail("setup: the holder was not woken by the way given back");
     miss_at = cycle;
@@ -1842,12 +1853,8 @@ module bcache_progress
 
     // The served lane waits for an MSHR, at most Ra
     start = cycle;
-    while (!slot_requested.exists(
-        entry_slot[e_first]
-    ) && cycle - start < CASE_LIMIT) begin
-      @(negedge clk);
-    end
-    if (!slot_requested.exists(entry_slot[e_first])) begin
+    while (!slot_requested.exists(served_slot) && cycle - start < CASE_LIMIT) @(negedge clk);
+    if (!slot_requested.exists(served_slot)) begin
       fail("the served lane never allocated");
     end else begin
       $display("%s: served lane allocated %0d cycles after its miss, Ra = %0d", label(),
