@@ -1795,6 +1795,13 @@ module bcache_progress
     while (!(turn_held && turn_holder == FIRST) && cycle - start < SETUP_LIMIT) @(negedge clk);
     if (!(turn_held && turn_holder == FIRST))
       fail("setup: the first starved ray did not take the turn");
+
+    // The holder's first group of the turn blocks and sets the hold. It is
+    // then kept from issuing, because a pass with the file full would set
+    // its request and take the first MSHR given back.
+    while (ray_issued_at[FIRST] <= turn_started && cycle - start < SETUP_LIMIT) @(negedge clk);
+    while (ray_state[FIRST] == RAY_FLIGHT && cycle - start < SETUP_LIMIT) @(negedge clk);
+    ray_gate[FIRST] = 1'b1;
     fill_file(FILLER, FILLERS);
     wait_requests(MSHRS, "the fillers");
     for (int w = 0; w < RESERVED; w++) begin
@@ -1807,7 +1814,6 @@ module bcache_progress
     for (int w = 0; w < RESERVED; w++) mark_starved(WAITER_BASE + w);
 
     // A way and the released MSHRs come back while the holder is kept back
-    ray_gate[FIRST] = 1'b1;
     watch(FIRST);
     return_fill(HOLDER);
     for (int f = FILLER; f < FILLER + RELEASED; f++) return_fill(f);
