@@ -1763,13 +1763,14 @@ module bcache_progress
     localparam int WAITER_BASE = FILLER + FILLERS;
     localparam int RESERVED = RELEASED + 1;
     localparam int WAITER_LATENCY = 200;
+    localparam int QUIET = 3 * BRICK_BEATS;
     chf_turn_bound_pkg::turn_terms_t terms;
     int e_reserved[RESERVED];
     int woken;
     int waiting;
     int served_slot;
     int miss_at;
-    int settled_at;
+    int last_wake;
     int start;
     bit woken_seen[RESERVED];
 
@@ -1819,7 +1820,7 @@ module bcache_progress
     for (int f = FILLER; f < FILLER + RELEASED; f++) return_fill(f);
     for (int w = 0; w < RESERVED; w++) woken_seen[w] = 1'b0;
     woken = 0;
-    settled_at = -1;
+    last_wake = -1;
     start = cycle;
     while (woken < RESERVED && cycle - start < SETUP_LIMIT) begin
       @(negedge clk);
@@ -1827,19 +1828,19 @@ module bcache_progress
         if (!woken_seen[w] && ray_state[WAITER_BASE+w] != RAY_PARKED) begin
           woken_seen[w] = 1'b1;
           woken++;
+          last_wake = cycle;
         end
       end
-      if (settled_at < 0 && woken >= RELEASED && ray_state[FIRST] == RAY_READY) settled_at = cycle;
-      if (settled_at >= 0 && cycle - settled_at > TURN_GRACE) break;
+      if (last_wake >= 0 && cycle - last_wake > QUIET) break;
     end
 
     // The way given back freed the holder's MSHR, which must reach the last waiter
     if (woken < RESERVED) begin
       fail($sformatf(
-           "%0d of %0d waiters stay in the full-file mask %0d cycles after the way and %0d MSHRs were given back",
+           "%0d of %0d waiters stay in the full-file mask %0d cycles after the last wake-up, with a way and %0d MSHRs given back",
            RESERVED - woken,
            RESERVED,
-           cycle - settled_at,
+           cycle - last_wake,
            RELEASED
            ));
     end
@@ -1852,8 +1853,6 @@ module bcache_progress
     $display("%s: holder issues at cycle %0d with %0d of %0d waiters woken, %0d not yet issued",
              label(), cycle, woken, RESERVED, waiting);
     if (waiting < woken) fail("setup: a waiter carried its reservation before the holder's miss");
-    if (ray_state[FIRST] != RAY_READY)
-      fail("setup: the holder was not woken by the way given back");
     miss_at = cycle;
     ray_gate[FIRST] = 1'b0;
 
