@@ -628,13 +628,15 @@ Case                     Row  Stimulus
                               indirection lookup. The served lane must be decided and the
                               turn must end within T, taken at a fill latency of 100
                               cycles
-``turn_all_reserved``    V1   The starved ray holds the turn on the held set while the
-                              file is full and seven waiters are in the full-file mask. A
-                              way and six MSHRs are given back together, and the holder is
-                              kept from issuing until each freed MSHR is reserved for a
-                              waiter. The waiters issue R after their wake-ups. The
-                              holder's served lane then meets the full file and must
-                              allocate within Ra of its issue
+``turn_all_reserved``    V1   The starved ray holds the turn on the held set and is kept
+                              from issuing after its first group of the turn, so that no
+                              pass of it meets the full file. The file is then filled and
+                              seven waiters join the full-file mask. A way and six MSHRs
+                              are given back together, and each of the seven MSHRs freed
+                              must wake a waiter. The waiters issue R after their
+                              wake-ups, and the holder issues once all are woken. Its
+                              served lane then meets the full file and must allocate
+                              within Ra of its issue
 ``turn_error_request``   R2   The starved ray's served lane meets the full file, so its
                               request is set when it takes the turn, and its other lane
                               merges on a fill that returns with an error. Its first
@@ -1202,6 +1204,9 @@ Case                     Full                   Layout
 ``turn_prior_record``    1, 1 and 1             1, 1 and 1
 ``turn_hold_start``      2, 2 and 2             2, 3 and 3
 ``turn_same_line``       not run                4, 4 and 4
+``turn_ind_write``       2, 2 and 2             2, 2 and 2
+``turn_all_reserved``    1, 1 and 1             1, 1 and 1
+``turn_error_request``   1, 1 and 1             1, 1 and 1
 ======================== ====================== ======================
 
 The following table gives the bounds and the longest turn and wait of any
@@ -1218,6 +1223,26 @@ full   1,815         311,196 9,129          80,978,820 120
 layout 2,740         270,940 4,391          18,428,612 400
 layout 2,011         212,892 17,166         14,481,348 120
 ====== ============= ======= ============== ========== ===========
+
+The last three cases of the table were run later, on the tree that holds
+an indirection write for one cycle when it meets the served lane's line read
+(design review, row V6). Their turn counts come from that run, which was
+made with the binaries that ``scripts/regress.py`` builds, started by hand
+with its command line, and in which every case of the bench passed on every
+seed of both builds. Before that hold, ``turn_ind_write`` failed on seed 1
+of both builds. The served lane was left pending in 1,414 of 1,415 passes of
+the holder in the layout build and in 2,078 of 2,079 in the full build, and
+the turn passed the T of that tree at the case's 100-cycle fill latency
+(209,692 and 307,996 cycles) at cycles 210,129 and 308,451. With the hold,
+the second pass of the holder, the first that hit its brick, decided the
+served lane on every seed. In ``turn_all_reserved`` all seven MSHRs freed
+were reserved for waiters when the holder issued, and its served lane
+allocated 523 cycles (layout) and 1,291 cycles (full) after its miss on
+every seed, against Ra of 3,696 and 5,040. In ``turn_error_request`` the
+waiter allocated 11 cycles after the error pass on every seed, about 1,500
+cycles before the DONE write-back. The whole bench took 30.0, 35.9 and 28.2
+CPU-seconds on layout seeds 1 to 3 and 58.8, 57.1 and 54.0 on full seeds 1
+to 3 in that run.
 
 In ``turn_prior_record`` the served lane's brick was read once on every seed,
 with 26 (full) and 8 (layout) brick fills in its set. In
