@@ -825,7 +825,8 @@ The following table gives the faults found.
      - The turn's round-robin covers every ray slot, the reserved ones
        included, and the bound counts S turns (260, 68 in the layout
        build)
-     - Reading. A test with every slot starved at once is not covered
+     - ``dv/unit/bcache_turn`` (``turn_every_slot``, 260 slots starved at
+       once in the full build and 68 in the layout build)
    * - O7
      - A group of the owner whose lane of the owned set replays because
        another lane allocated for a line of another set ends the turn with
@@ -975,8 +976,10 @@ The following table gives the findings.
        bound assumes, and F counts the fills and other reads that
        ``chf_mem`` can grant ahead of a fill (interface specification,
        section 5.4)
-     - Not covered. The testbench memory can reorder bursts across IDs,
-       which the bound does not cover
+     - ``dv/unit/bcache_turn`` (``turn_reorder``). T is checked with the
+       bench memory only. With bursts returned out of order during a turn
+       the case checks every result and the fairness rule and prints the
+       longest turn, because the bound then depends on the memory
    * - F5
      - A turn pick that lands on a slot whose step ends in that cycle is
        dropped and made again, so the hand-over can take more than the 2
@@ -985,7 +988,9 @@ The following table gives the findings.
      - H counts one dropped pick for each other slot. A slot that is
        picked and dropped twice in one hand-over needs a step that
        starts, starves and ends within it, which H does not count
-     - Not covered
+     - ``dv/unit/bcache_turn`` (``turn_dropped_pick``, up to three picks
+       dropped in a row in each of three hand-overs). A slot dropped twice
+       in one hand-over is not driven
    * - F6
      - A full-file waiter that holds a round-robin reservation and then
        takes the turn could also have its request set and be reserved a

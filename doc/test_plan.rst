@@ -619,6 +619,34 @@ Case                     Row  Stimulus
                               is a multiple of the way count (the layout build). With
                               eight ways the two rows fall on different sub-banks, so
                               lane 2 never needs a third entry
+``turn_every_slot``      O6   Fillers take the whole MSHR file with held fills, and every
+                              other slot misses on a held brick and finds the file full.
+                              The fillers' fills then return one at a time, so that each
+                              filler's lane 0 hits and its lane 1 finds the file full,
+                              while every MSHR freed is allocated again for a held fill.
+                              Every slot (260 in the full build, 68 in the layout build)
+                              must be seen starved at once before the held fills return.
+                              The case reads its indirection lines in first, so a lane
+                              left pending with no read of its brick has found the file
+                              full or its set without a way
+``turn_reorder``         F4   The steps of ``turn_full_file`` run twice. The first run
+                              uses the bench memory and is checked against T and W. In
+                              the second, every other burst requested while a turn is
+                              held is returned 500 cycles late, the newest burst that is
+                              due goes first, and a burst due for 500 cycles goes ahead
+                              of newer ones. T and W are not checked in that run. The
+                              case prints the longest turn of each run, and at least one
+                              burst must go ahead of an older one
+``turn_dropped_pick``    F5   Fillers take the file with held fills, and the holder and
+                              the 12 slots after it find it full. When all 13 steps are
+                              decided their write-backs are held. The holder's write-back
+                              gives the cycle in which the next pick lands, and in three
+                              later hand-overs the write-backs of the next two, three and
+                              three slots fall one a cycle from that cycle. The turn must
+                              land on the first slot whose step goes on, never on a slot
+                              whose step ended in or before the landing cycle, and within
+                              2 cycles plus one per slot passed, which is within H. At
+                              least one hand-over must pass two slots
 ======================== ==== ============================================================
 
 No case yet drives design review row R4 (section 11), a way of the held

@@ -37,6 +37,9 @@ module bcache_progress
   //    and holds the set
   // 10 (R3): its lanes 0 and 2 are on one brick, lane 0 is decided by a hit
   //    and lane 2 replays for a third sub-bank entry
+  // 11 (O6): every ray slot starved at once
+  // 12 (F4): the memory returns bursts out of request order during a turn
+  // 13 (F5): turn picks dropped at a step end over several hand-overs
   localparam int CASE_C4 = 0;
   localparam int CASE_G1 = 1;
   localparam int CASE_G2 = 2;
@@ -48,7 +51,10 @@ module bcache_progress
   localparam int CASE_R1 = 8;
   localparam int CASE_D5 = 9;
   localparam int CASE_R3 = 10;
-  localparam int CASES = 11;
+  localparam int CASE_O6 = 11;
+  localparam int CASE_F4 = 12;
+  localparam int CASE_F5 = 13;
+  localparam int CASES = 14;
 
   int case_now;
 
@@ -214,7 +220,10 @@ module bcache_progress
         "turn_overfill",
         "turn_prior_record",
         "turn_hold_start",
-        "turn_same_line"
+        "turn_same_line",
+        "turn_every_slot",
+        "turn_reorder",
+        "turn_dropped_pick"
     };
     return names[case_now];
   endfunction
@@ -1670,6 +1679,8 @@ module bcache_progress
     end
   endtask
 
+  `include "bcache_fairness.svh"
+
   // ==========================================================================
   // Run
   // ==========================================================================
@@ -1744,6 +1755,9 @@ module bcache_progress
         CASE_R1: prior_record_case();
         CASE_D5: hold_start_case();
         CASE_R3: same_line_case();
+        CASE_O6: every_slot_case();
+        CASE_F4: reorder_case();
+        CASE_F5: dropped_pick_case();
         default: ;
       endcase
       $display("%s: done by cycle %0d with %0d errors, %0d turns, longest turn %0d cycles,",
