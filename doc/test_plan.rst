@@ -1206,6 +1206,9 @@ Case                     Full                   Layout
 ``turn_prior_record``    1, 1 and 1             1, 1 and 1
 ``turn_hold_start``      2, 2 and 2             2, 3 and 3
 ``turn_same_line``       not run                4, 4 and 4
+``turn_every_slot``      223, 223 and 223       52, 52 and 52
+``turn_reorder``         6, 6 and 7             5, 4 and 6
+``turn_dropped_pick``    5, 5 and 5             5, 5 and 5
 ======================== ====================== ======================
 
 The following table gives the bounds and the longest turn and wait of any
@@ -1232,6 +1235,38 @@ next way given back there 37 cycles after it was given back. In
 between the error pass and the DONE write-back 1,500 cycles later on every
 seed. In ``turn_same_line`` lane 2 replayed behind lane 0 in one pass and
 the brick was read once on every layout seed.
+
+The cases ``turn_every_slot``, ``turn_reorder`` and ``turn_dropped_pick``
+were added later and run with the whole bench on this tree by
+``scripts/regress.py --unit bcache_turn --jobs 2``, seeds 1 to 3 of both
+builds, and every case passed. In ``turn_every_slot`` all 260 slots (full)
+and all 68 slots (layout) were seen starved at once on every seed. The
+longest turn was 7,377 cycles (full) and 7,185 (layout), the turn that
+held through the setup, and the longest wait was 11,959 and 8,326 cycles.
+In ``turn_dropped_pick`` the three later hand-overs passed two, three and
+three slots on every seed of both builds. The turn landed 1 cycle after
+the end of a turn with no slot passed and 4, 5 and 5 cycles after it with
+slots passed, against H of 261 (full) and 69 (layout).
+
+The following table gives the longest turns of ``turn_reorder`` on seeds
+1, 2 and 3. The first run uses the bench memory, in which no burst went
+ahead of an older ready one, and is checked against T. The second is the
+reordered run, in which 31 to 39 bursts went ahead of an older one and an
+unheld burst waited up to 554 cycles from its ready cycle to its first
+beat. T was not checked there.
+
+====== ======================= ======================= ======================
+Build  Bench memory            Reordered               Added
+====== ======================= ======================= ======================
+full   1,598, 1,613 and 1,726  2,299, 2,126 and 2,071  701, 513 and 345
+layout 1,315, 1,261 and 1,342  2,492, 2,600 and 2,655  1,177, 1,339 and 1,313
+====== ======================= ======================= ======================
+
+Run alone on seed 1 (``+progress=11`` to ``+progress=13``), the three cases
+took 1.3, 0.7 and 0.3 CPU-seconds in the full build and 0.5, 0.4 and 0.2 in
+the layout build. The whole bench, with the three cases, took 79.4, 79.4
+and 64.2 CPU-seconds on full seeds 1 to 3 and 62.1, 62.8 and 49.8 on layout
+seeds 1 to 3 on the shared machine.
 
 The overfill phase of the layout build took 42.7 CPU-seconds when run alone
 on seed 1 (``+progress=7``, 1,150,000 cycles, 2,302 turns), against 25.2
