@@ -645,6 +645,34 @@ Case                     Row  Stimulus
                               error pass must reach a ray of the full-file mask before
                               the DONE write-back, because the request ends one cycle
                               after the error pass
+``turn_every_slot``      O6   Fillers take the whole MSHR file with held fills, and every
+                              other slot misses on a held brick and finds the file full.
+                              The fillers' fills then return one at a time, so that each
+                              filler's lane 0 hits and its lane 1 finds the file full,
+                              while every MSHR freed is allocated again for a held fill.
+                              Every slot (260 in the full build, 68 in the layout build)
+                              must be seen starved at once before the held fills return.
+                              The case reads its indirection lines in first, so a lane
+                              left pending with no read of its brick has found the file
+                              full or its set without a way
+``turn_reorder``         F4   The steps of ``turn_full_file`` run twice. The first run
+                              uses the bench memory and is checked against T and W. In
+                              the second, every other burst requested while a turn is
+                              held is returned 500 cycles late, the newest burst that is
+                              due goes first, and a burst due for 500 cycles goes ahead
+                              of newer ones. T and W are not checked in that run. The
+                              case prints the longest turn of each run, and at least one
+                              burst must go ahead of an older one
+``turn_dropped_pick``    F5   Fillers take the file with held fills, and the holder and
+                              the 12 slots after it find it full. When all 13 steps are
+                              decided their write-backs are held. The holder's write-back
+                              gives the cycle in which the next pick lands, and in three
+                              later hand-overs the write-backs of the next two, three and
+                              three slots fall one a cycle from that cycle. The turn must
+                              land on the first slot whose step goes on, never on a slot
+                              whose step ended in or before the landing cycle, and within
+                              2 cycles plus one per slot passed, which is within H. At
+                              least one hand-over must pass two slots
 ======================== ==== ============================================================
 
 No case yet drives design review row R4 (section 11), a way of the held
@@ -1207,24 +1235,29 @@ Case                     Full                   Layout
 ``turn_ind_write``       2, 2 and 2             2, 2 and 2
 ``turn_all_reserved``    1, 1 and 1             1, 1 and 1
 ``turn_error_request``   1, 1 and 1             1, 1 and 1
+``turn_every_slot``      223, 223 and 223       52, 52 and 52
+``turn_reorder``         6, 6 and 7             5, 4 and 6
+``turn_dropped_pick``    5, 5 and 5             5, 5 and 5
 ======================== ====================== ======================
 
 The following table gives the bounds and the longest turn and wait of any
 case and seed. T and W are those of the bench at its own fill latency
 (400 cycles, and 120 in ``turn_overfill``), with the MSHR wait Ra of design
-review row V1. The longest turns and waits were measured with the bounds of
-the Ra before V1, which were lower, so the runs also meet the new bounds.
+review row V1 and the holder's pass Pb of row V6. The longest turns and
+waits were measured with the bounds before V1, which were lower, so the runs
+also meet the present bounds.
 
 ====== ============= ======= ============== ========== ===========
 Build  Longest turn  T       Longest wait   W          Latency
 ====== ============= ======= ============== ========== ===========
-full   3,779         356,956 4,936          92,876,420 400
-full   1,815         311,196 9,129          80,978,820 120
-layout 2,740         270,940 4,391          18,428,612 400
-layout 2,011         212,892 17,166         14,481,348 120
+full   3,779         357,044 4,936          92,899,300 400
+full   1,815         311,284 9,129          81,001,700 120
+layout 2,740         271,028 4,391          18,434,596 400
+layout 2,011         212,980 17,166         14,487,332 120
 ====== ============= ======= ============== ========== ===========
 
-The last three cases of the table were run later, on the tree that holds
+The cases ``turn_ind_write``, ``turn_all_reserved`` and ``turn_error_request``
+were run later, on the tree that holds
 an indirection write for one cycle when it meets the served lane's line read
 (design review, row V6). Their turn counts come from that run, which was
 made with the binaries that ``scripts/regress.py`` builds, started by hand
@@ -1253,6 +1286,39 @@ next way given back there 37 cycles after it was given back. In
 between the error pass and the DONE write-back 1,500 cycles later on every
 seed. In ``turn_same_line`` lane 2 replayed behind lane 0 in one pass and
 the brick was read once on every layout seed.
+
+The cases ``turn_every_slot``, ``turn_reorder`` and ``turn_dropped_pick``
+were added at the same time on the tree before that hold, and run with the
+whole bench there by
+``scripts/regress.py --unit bcache_turn --jobs 2``, seeds 1 to 3 of both
+builds, and every case passed. In ``turn_every_slot`` all 260 slots (full)
+and all 68 slots (layout) were seen starved at once on every seed. The
+longest turn was 7,377 cycles (full) and 7,185 (layout), the turn that
+held through the setup, and the longest wait was 11,959 and 8,326 cycles.
+In ``turn_dropped_pick`` the three later hand-overs passed two, three and
+three slots on every seed of both builds. The turn landed 1 cycle after
+the end of a turn with no slot passed and 4, 5 and 5 cycles after it with
+slots passed, against H of 261 (full) and 69 (layout).
+
+The following table gives the longest turns of ``turn_reorder`` on seeds
+1, 2 and 3. The first run uses the bench memory, in which no burst went
+ahead of an older ready one, and is checked against T. The second is the
+reordered run, in which 31 to 39 bursts went ahead of an older one and an
+unheld burst waited up to 554 cycles from its ready cycle to its first
+beat. T was not checked there.
+
+====== ======================= ======================= ======================
+Build  Bench memory            Reordered               Added
+====== ======================= ======================= ======================
+full   1,598, 1,613 and 1,726  2,299, 2,126 and 2,071  701, 513 and 345
+layout 1,315, 1,261 and 1,342  2,492, 2,600 and 2,655  1,177, 1,339 and 1,313
+====== ======================= ======================= ======================
+
+Run alone on seed 1 (``+progress=11`` to ``+progress=13``), the three cases
+took 1.3, 0.7 and 0.3 CPU-seconds in the full build and 0.5, 0.4 and 0.2 in
+the layout build. The whole bench, with the three cases, took 79.4, 79.4
+and 64.2 CPU-seconds on full seeds 1 to 3 and 62.1, 62.8 and 49.8 on layout
+seeds 1 to 3 on the shared machine.
 
 The overfill phase of the layout build took 42.7 CPU-seconds when run alone
 on seed 1 (``+progress=7``, 1,150,000 cycles, 2,302 turns), against 25.2

@@ -43,6 +43,9 @@ module bcache_progress
   //    lane misses
   // 13 (R2): it waits on a full file with its request set and is finished
   //    by an error line, and the next MSHR freed must reach a waiter
+  // 14 (O6): every ray slot starved at once
+  // 15 (F4): the memory returns bursts out of request order during a turn
+  // 16 (F5): turn picks dropped at a step end over several hand-overs
   localparam int CASE_C4 = 0;
   localparam int CASE_G1 = 1;
   localparam int CASE_G2 = 2;
@@ -57,7 +60,10 @@ module bcache_progress
   localparam int CASE_V6 = 11;
   localparam int CASE_V1 = 12;
   localparam int CASE_R2 = 13;
-  localparam int CASES = 14;
+  localparam int CASE_O6 = 14;
+  localparam int CASE_F4 = 15;
+  localparam int CASE_F5 = 16;
+  localparam int CASES = 17;
 
   int case_now;
 
@@ -226,7 +232,10 @@ module bcache_progress
         "turn_same_line",
         "turn_ind_write",
         "turn_all_reserved",
-        "turn_error_request"
+        "turn_error_request",
+        "turn_every_slot",
+        "turn_reorder",
+        "turn_dropped_pick"
     };
     return names[case_now];
   endfunction
@@ -1999,6 +2008,8 @@ module bcache_progress
     end
   endtask
 
+  `include "bcache_fairness.svh"
+
   // ==========================================================================
   // Run
   // ==========================================================================
@@ -2076,6 +2087,9 @@ module bcache_progress
         CASE_V6: ind_write_case();
         CASE_V1: all_reserved_case();
         CASE_R2: error_request_case();
+        CASE_O6: every_slot_case();
+        CASE_F4: reorder_case();
+        CASE_F5: dropped_pick_case();
         default: ;
       endcase
       $display("%s: done by cycle %0d with %0d errors, %0d turns, longest turn %0d cycles,",
