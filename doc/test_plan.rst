@@ -34,8 +34,9 @@ AXI4-Lite master      ``chf_axil_master.svh`` Register reads and writes with res
 Reference model       ``chf_ref_model.svh``   Epoch contents and the bit-exact ray model
 Scene builder         ``chf_scene.svh``       Baked spheres, boxes and tori, instances, rays
                                               and candidate lists
-Scoreboard            ``chf_scoreboard.svh``  Jobs, ring, epoch log and every check on
-                                              results, status words and completion
+Scoreboard            ``chf_scoreboard.svh``  Jobs, ring, epoch log, priority turn log and
+                                              every check on results, status words,
+                                              completion and turns
 Environment           ``chf_env.svh``         Register sequences, commits, job posting and
                                               end-of-test checks
 Scene loader          ``chf_scene_file.svh``  Test ``scene``, expected results and dumps
@@ -156,6 +157,73 @@ Read hold            Reads of an address range accepted while the hold is set wa
                      the test releases them, one at a time oldest first or all at once
 ``log_reads``        Every read burst is kept with its AR and last-beat cycles
 ==================== ================================================================
+
+1.6 Priority turns
+------------------
+
+The scoreboard keeps one log of the priority turn in every test. The probe
+feeds it once a cycle from the fields ``turn_start``, ``turn_end`` and
+``turn_slot`` of the cache's statistics record and from the admissions and
+write-backs (interface specification, section 5.4). The bound T comes from
+``chf_turn_bound_pkg::turn_terms`` with the inputs in the following table.
+
+============== ==========================================================================
+Input          Source
+============== ==========================================================================
+Ray slots S    Rays field plus epoch slots field of CONFIG, read at setup, or at the end
+               of a test that never read it
+Step loop      ``step_loop`` of the smooth-blending bit of CONFIG (107 or 100 cycles)
+Memory latency The largest latency that the memory model has been set to give since the
+               start of the test, never below the default of 200 cycles
+============== ==========================================================================
+
+The memory latency is the larger of the read latency and the write response
+delay. The read latency is ``read_latency``, or ``latency_max`` under
+``random_latency``, or the latency of a slow range. The write response delay
+is ``b_latency_max`` or ``b_latency``. A read taken by a read hold counts
+from its AR until its release, and a write hold adds its length to the
+write response delay. Random ready and valid gaps (the ``*_pct`` knobs) and
+reordering have no maximum and are not counted, so a test that uses them is
+checked at its set latency only. A turn over T in such a test must first be
+compared with the delays that the memory really gave.
+
+The following table gives the checks. Each one fails the test with the
+cycle, the slot and the figures of the bound.
+
+============= =========================================================================
+Check         Rule
+============= =========================================================================
+Turn length   No turn lasts more than T cycles from its ``turn_start`` cycle. A turn
+              fails in the cycle in which it passes T, and a turn still held at the
+              end of the test counts up to then
+One holder    A turn lands only while none is held, ends only while one is held, and
+              keeps its ``turn_slot`` from the cycle after the landing
+Turn per step A slot takes at most one turn in each of its steps. Between two landings
+              for one slot the probe must see a READY or DONE write-back or an
+              admission of that slot, no earlier than four cycles before the first
+              landing, because the cache can see the step end that late
+============= =========================================================================
+
+Whether a ray is starved is decided inside the cache, and the probe sees it
+only for the holder, which is starved from the landing of its turn until its
+step ends and the turn with it. The fairness rule of the interface
+specification (no slot takes the turn twice while another slot stays
+starved) is therefore checked in the form that the probe can see, by the
+rows One holder and Turn per step. The order in which the turn passes among
+starved rays that have not yet held it cannot be seen at the top level. The
+unit bench ``dv/unit/bcache_turn`` checks it, because its cases know which
+rays they have starved.
+
+The wait W of a starved ray is not checked directly, because it is longer
+than any run. In the layout build W is 15,382,212 cycles at a memory latency
+of 200 (interface specification, section 5.4) and stays above 13,000,000
+even at a latency of 0, and the other builds have about four times as many
+slots. The largest cycle budget of the lists is 12,400,000 (``stress`` with
+1,500 actions in ``soak.list``), so a run ends on its watchdog before a step
+could reach W. The two checks imply W instead. Every turn lasts at most T,
+and under the fairness rule a starved ray takes the turn after at most one
+turn and one hand-over H of every other slot, so its step completes within
+S (T + H), which is W.
 
 2 Running
 =========
@@ -472,10 +540,10 @@ commit_full  Every general ray slot is busy with a 1,000-ray job that still admi
 cache_turns  Scene ``overfill.scene``, the lattice of ``overlap.scene`` with its 81 bricks on
              every fourth atlas slot, so that they fall into four cache sets of about 20
              lines each, and 2,816 rays in four jobs. Every result must match the model,
-             no turn may last longer than T and no ray step longer than W (interface
-             specification, section 5.4). The step is timed from its first issue, which
-             is stricter than W, counted from the first starved cycle. The test prints
-             the turns taken and needs at least 2,000 in the layout build
+             and besides the turn checks of section 1.6 no ray step may take longer than
+             W. The step is timed from its first issue, which is stricter than W,
+             counted from the first starved cycle. The test prints the turns taken and
+             needs at least 2,000 in the layout build
 ============ ==============================================================================
 
 ``blend_fillet`` places two spheres 6 world units apart with a margin of 0.16
@@ -994,7 +1062,8 @@ Cache model counterexamples C1 to C5        proto_c1 to proto_c5
 Retirement in sequence order                retire_order, stress
 Candidate outside a turned instance's grid  outside_grid
 Many bricks of one cache set                set_thrash
-Priority turn and its bounds T and W        cache_turns, ``dv/unit/bcache`` (turn cases)
+Priority turn and its bounds T and W        every top-level test (section 1.6), cache_turns,
+                                            ``dv/unit/bcache`` (turn cases)
 Reservation across an abort with B held     reserve_done
 Commit with every ray slot busy             commit_full
 Slot recycling with fills in flight         invalidate_inflight, stress

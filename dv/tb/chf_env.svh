@@ -32,6 +32,7 @@ class chf_env;
   bit                 [ 7:0] retired_order     [  $];
   bit                        poll_retired;
   bit                        model_only;
+  longint                    write_hold_from;
 
   function new(virtual chf_tb_if tb, virtual chf_axi_if axi_vif, virtual chf_axil_if axil_vif,
                bit [63:0] seed);
@@ -49,6 +50,8 @@ class chf_env;
     sb            = new(model, epochs, ring);
     scene         = new(mem, rng);
     axi.observer  = sb;
+    chf_turn_log::clear();
+    write_hold_from = -1;
     clear_state();
   endfunction
 
@@ -76,6 +79,7 @@ class chf_env;
     fork
       axi.run();
       irq.run();
+      track_latency();
     join_none
   endtask
 
@@ -107,7 +111,44 @@ class chf_env;
     smooth             = value[CONFIG_SMOOTH];
     stats              = value[CONFIG_STATISTICS];
     model.smooth_build = smooth;
+    chf_turn_log::size(value);
     tb_info($sformatf("CONFIG %08h: smooth blending %0d, statistics %0d", value, smooth, stats));
+  endtask
+
+  // ==========================================================================
+  // Memory latency for the turn bound
+  // ==========================================================================
+
+  // Held reads and held writes count as latency for as long as they are held.
+  // Random ready and valid gaps and reordering have no maximum and are not
+  // counted.
+  function int memory_latency();
+    longint latency;
+    longint response;
+    latency = axi.random_latency ? axi.latency_max : axi.read_latency;
+    foreach (mem.slow_ranges[i])
+    if (mem.slow_ranges[i].latency > latency) latency = mem.slow_ranges[i].latency;
+    foreach (axi.held_reads[i]) begin
+      chf_read_burst burst;
+      longint        ready;
+      burst = axi.held_reads[i];
+      ready = burst.ready_cycle > tb.cycle ? burst.ready_cycle : tb.cycle;
+      if (ready - burst.accept_cycle > latency) latency = ready - burst.accept_cycle;
+    end
+    response = axi.b_latency_max > axi.b_latency ? axi.b_latency_max : axi.b_latency;
+    if (response > latency) latency = response;
+    if (write_hold_from >= 0 && tb.cycle - write_hold_from + response > latency)
+      latency = tb.cycle - write_hold_from + response;
+    return int'(latency);
+  endfunction
+
+  task track_latency();
+    forever begin
+      @(posedge tb.clk_i);
+      if (!axi.writes_held()) write_hold_from = -1;
+      else if (write_hold_from < 0) write_hold_from = tb.cycle;
+      chf_turn_log::note_latency(memory_latency());
+    end
   endtask
 
   // ==========================================================================
@@ -580,7 +621,12 @@ class chf_env;
   endtask
 
   task finish();
+    bit [31:0] value;
     if (model_only) return;
+    if (!chf_turn_log::sized) begin
+      reg_read_value(REG_CONFIG, value);
+      chf_turn_log::size(value);
+    end
     poll_head();
     sb.final_check();
     check_errors();

@@ -66,7 +66,7 @@ module chf_probe
     chf_turn_log::clock(!rst_ni, bcache_stat_i.turn_start, bcache_stat_i.turn_end,
                         int'(bcache_stat_i.turn_slot), admit_valid_i, int'(admit_i.slot),
                         writeback_valid_i, int'(writeback_i.slot), writeback_i.step_done,
-                        writeback_i.action == WB_DONE);
+                        writeback_i.action == WB_READY, writeback_i.action == WB_DONE);
   end
 
 endmodule

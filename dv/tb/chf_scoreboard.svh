@@ -207,6 +207,255 @@ class chf_epoch_log;
 endclass
 
 // ============================================================================
+// Priority turn log
+// ============================================================================
+
+class chf_turn_log;
+  localparam int SLOTS = chf_pkg::MAX_SLOTS;
+
+  // The cache can see a step end up to four cycles after its write-back, so a
+  // turn that lands in those cycles still belongs to the step that ended
+  localparam int STEP_END_LAG = 4;
+
+  // Bounds of the build and the memory
+  static bit     sized;
+  static int     slots;
+  static int     loop_latency;
+  static int     latency;
+  static longint turn_bound;
+  static longint wait_bound;
+
+  // Turns
+  static longint turns;
+  static longint faults;
+  static bit     held;
+  static bit     landing;
+  static bit     over_reported;
+  static longint overs;
+  static int     holder;
+  static longint started;
+  static longint longest_turn;
+  static int     longest_turn_slot;
+  static longint longest_turn_end;
+  static longint took_at           [SLOTS];
+  static longint step_end          [SLOTS];
+
+  // Ray steps
+  static longint step_from         [SLOTS];
+  static bit     step_open         [SLOTS];
+  static longint longest_step;
+  static int     longest_step_slot;
+
+  static function void clear();
+    sized             = 0;
+    slots             = 0;
+    loop_latency      = 0;
+    latency           = 0;
+    turn_bound        = 0;
+    wait_bound        = 0;
+    turns             = 0;
+    faults            = 0;
+    held              = 0;
+    landing           = 0;
+    over_reported     = 0;
+    overs             = 0;
+    holder            = -1;
+    longest_turn      = 0;
+    longest_turn_slot = -1;
+    longest_turn_end  = 0;
+    longest_step      = 0;
+    longest_step_slot = -1;
+    foreach (step_open[i]) step_open[i] = 0;
+    foreach (took_at[i]) took_at[i] = -1;
+  endfunction
+
+  static function void fault(string message);
+    faults++;
+    if (faults <= 10) tb_error($sformatf("turn probe: %s", message));
+  endfunction
+
+  static function string figures();
+    return $sformatf(
+        "T = %0d for S = %0d, step loop %0d, memory latency %0d",
+        turn_bound,
+        slots,
+        loop_latency,
+        latency
+    );
+  endfunction
+
+  // ==========================================================================
+  // Bounds
+  // ==========================================================================
+
+  static function void bound();
+    chf_turn_bound_pkg::turn_terms_t terms;
+    if (!sized) return;
+    terms      = chf_turn_bound_pkg::turn_terms(slots, loop_latency, latency);
+    turn_bound = terms.turn;
+    wait_bound = terms.wait_cycles;
+  endfunction
+
+  // Slots are the CONFIG rays field plus its epoch slots field
+  static function void size(bit [31:0] config_word);
+    sized        = 1;
+    slots        = int'(config_word[8:0]) + int'(config_word[24:22]);
+    loop_latency = chf_turn_bound_pkg::step_loop(config_word[CONFIG_SMOOTH]);
+    bound();
+  endfunction
+
+  // The largest latency the memory has been set to give so far
+  static function void note_latency(int cycles);
+    if (cycles <= latency) return;
+    latency = cycles;
+    bound();
+  endfunction
+
+  // ==========================================================================
+  // Per cycle
+  // ==========================================================================
+
+  // Called once a cycle by the probe, before the units update
+  static function void clock(bit reset, bit turn_start, bit turn_end, int turn_slot,
+                             bit admit_valid, int admit_slot, bit writeback_valid,
+                             int writeback_slot, bit writeback_step, bit writeback_ready,
+                             bit writeback_done);
+    if (reset) begin
+      held    = 0;
+      landing = 0;
+      foreach (step_open[i]) step_open[i] = 0;
+      foreach (took_at[i]) took_at[i] = -1;
+      return;
+    end
+
+    // Step ends seen at the write-back port, and admissions
+    if (admit_valid) step_end[admit_slot] = now_cycle;
+    if (writeback_valid && (writeback_ready || writeback_done))
+      step_end[writeback_slot] = now_cycle;
+
+    // Turns
+    if (turn_end) begin
+      if (!held) fault("a turn ends while no slot holds one");
+      else end_turn();
+    end else if (held && landing) begin
+      // The holder's slot shows from the cycle after the landing
+      holder  = turn_slot;
+      landing = 0;
+      take(turn_slot);
+    end else if (held && turn_slot != holder) begin
+      fault($sformatf("turn slot moves from %0d to %0d within a turn", holder, turn_slot));
+      holder = turn_slot;
+    end
+    if (turn_start) begin
+      if (held)
+        fault($sformatf("a turn lands for slot %0d while slot %0d holds one", turn_slot, holder));
+      turns++;
+      held          = 1;
+      landing       = 1;
+      over_reported = 0;
+      holder        = turn_slot;
+      started       = now_cycle;
+    end
+
+    // A turn held past T fails when it crosses the bound
+    if (held && sized && !over_reported && now_cycle - started > turn_bound) begin
+      over_reported = 1;
+      overs++;
+      fault($sformatf(
+            "slot %0d has held the turn since cycle %0d, %0d cycles, above %s",
+            holder,
+            started,
+            now_cycle - started,
+            figures()
+            ));
+    end
+
+    // Steps, from admission or the previous step to the next step or the result
+    if (admit_valid) begin
+      step_open[admit_slot] = 1;
+      step_from[admit_slot] = now_cycle;
+    end
+    if (writeback_valid && (writeback_step || writeback_done) && step_open[writeback_slot]) begin
+      if (now_cycle - step_from[writeback_slot] > longest_step) begin
+        longest_step      = now_cycle - step_from[writeback_slot];
+        longest_step_slot = writeback_slot;
+      end
+      step_from[writeback_slot] = now_cycle;
+      if (writeback_done) step_open[writeback_slot] = 0;
+    end
+  endfunction
+
+  static function void end_turn();
+    if (now_cycle - started > longest_turn) begin
+      longest_turn      = now_cycle - started;
+      longest_turn_slot = holder;
+      longest_turn_end  = now_cycle;
+    end
+    held    = 0;
+    landing = 0;
+  endfunction
+
+  // The holder stays starved until its step ends, and the turn ends with that
+  // step, so a second turn with no step end between is a second turn for one
+  // starvation.
+  static function void take(int slot);
+    if (took_at[slot] >= 0 && step_end[slot] < took_at[slot] - STEP_END_LAG)
+      fault($sformatf(
+            "slot %0d takes a second turn in one step, its last landed at cycle %0d and its last READY or DONE write-back or admission was at cycle %0d",
+            slot,
+            took_at[slot],
+            step_end[slot]
+            ));
+    took_at[slot] = started;
+  endfunction
+
+  // ==========================================================================
+  // Figures so far
+  // ==========================================================================
+
+  // A turn still held counts up to now
+  static function longint turn_so_far();
+    return held && now_cycle - started > longest_turn ? now_cycle - started : longest_turn;
+  endfunction
+
+  // So does a step still open
+  static function longint step_so_far();
+    longint longest;
+    longest = longest_step;
+    foreach (step_open[i]) begin
+      if (step_open[i] && now_cycle - step_from[i] > longest) longest = now_cycle - step_from[i];
+    end
+    return longest;
+  endfunction
+
+  // Turns that ended before CONFIG was read are checked here
+  static function void final_check();
+    if (!sized) begin
+      fault("CONFIG was never read, so no turn was checked against T");
+      return;
+    end
+    if (overs == 0 && turn_so_far() > turn_bound)
+      fault($sformatf(
+            "slot %0d held the turn %0d cycles up to cycle %0d, above %s",
+            held ? holder : longest_turn_slot,
+            turn_so_far(),
+            held ? now_cycle : longest_turn_end,
+            figures()
+            ));
+  endfunction
+
+  static function void summary();
+    tb_info($sformatf(
+            "turn probe: %0d turns, longest %0d cycles (slot %0d), %s",
+            turns,
+            turn_so_far(),
+            held ? holder : longest_turn_slot,
+            figures()
+            ));
+  endfunction
+endclass
+
+// ============================================================================
 // Scoreboard
 // ============================================================================
 
@@ -671,6 +920,7 @@ class chf_scoreboard extends chf_axi_observer;
   // ==========================================================================
 
   function void final_check();
+    chf_turn_log::final_check();
     foreach (jobs[i]) begin
       if (!jobs[i].status_seen) tb_error($sformatf("%s never wrote its status", jobs[i].name()));
       else if (!jobs[i].completed)
@@ -681,6 +931,7 @@ class chf_scoreboard extends chf_axi_observer;
   function void summary();
     string text;
     string names[6];
+    chf_turn_log::summary();
     names = '{"grazing", "wide", "inside", "blend", "outside", "absent"};
     text  = "";
     for (int s = 0; s < 7; s++)
