@@ -1133,6 +1133,30 @@ and plusargs of ``tests.list``, and every run passed:
   ``proto_c5`` and ``cache_turns``
 * layout build: ``stress``, every ``scene`` line and ``cache_turns``
 
+With the turn checks of section 1.6 in place, every line of ``tests.list``
+was run on the full, stripped and layout builds by ``scripts/regress.py``
+with two jobs. No turn check fired. The following table gives the results.
+
+========= ==== ====== ====== ====== ============ ==================
+Build     Runs Passed Failed Turns  Longest turn T at 200 cycles
+========= ==== ====== ====== ====== ============ ==================
+Full      92   92     0      2,147  3,209        323,996
+Stripped  92   92     0      2,096  3,195        322,197
+Layout    92   84     8      20,094 22,174       226,140
+========= ==== ====== ====== ====== ============ ==================
+
+Four of the layout failures are ``commit_many_jobs`` and
+``commit_many_jobs_abort`` on both seeds, which are listed in
+``dv/known_failures.list``. The other four fail on expectations of the
+build size, not on a turn check, and had not been run on the layout build
+before: ``regs`` reads 64 rays in CONFIG, ``commit_full`` and ``reads_full``
+do not reach their stimulus conditions, and job B of ``reserve_done`` has no
+result before the abort. The longest turn of the layout build is in
+``reserve_done``, whose held reads give a memory latency of 22,664 cycles
+there. ``cache_turns`` took 918 turns in the full build (longest 1,704 cycles,
+longest ray step 8,797), 914 in the stripped build (1,735 and 11,547) and
+2,170 in the layout build (2,709 and 35,674).
+
 The ``stress`` runs take 540 to 2,840 turns each in the layout build and at
 most 13 in the other two. The following table gives the measurements of
 ``perf`` and ``commit_perf`` on that tree, taken by ``make perf`` and
