@@ -985,7 +985,10 @@ Its beats return with the tag, the beat number, ``last`` and ``error``. Beats
 of one AXI burst return in order, but the bursts of a request that
 ``chf_mem`` split may return in any order, and ``last`` marks the
 highest-numbered beat. A source requests a read only when it has room for
-every beat, so every source except brick fills holds ``rd_beat_ready`` high.
+every beat, so every source but two holds ``rd_beat_ready`` high. Brick
+fills hold it low while the banks are busy, and indirection fills drop it
+for one cycle when a second hold for the served lane meets a run of beats
+(section 7.6).
 Bursts are split at 4 KB and at 16 beats by ``chf_mem``. A write request is
 one 8-byte aligned address, 64 bits of data and 8 byte strobes. Responses
 return per source in request order. ``chf_mem`` sets the read and write error

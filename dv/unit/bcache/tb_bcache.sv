@@ -108,6 +108,7 @@ module tb_bcache;
   );
 
   // Directed cases, each on a cache of its own
+  bit ind_beat_held;
   bit set_thrash_done;
   bit line_thrash_done;
   bit done_reservation_done;
@@ -1283,7 +1284,12 @@ module tb_bcache;
           beat_slot[p] = -1;
         end
       end
-      if (rd_beat_valid[1] && !rd_beat_ready[1]) fail("indirection beat held");
+      // The indirection port drops for one cycle at most, at a second hold
+      // for the served lane within a run of beats
+      if (rd_beat_valid[1] && !rd_beat_ready[1] && ind_beat_held) begin
+        fail("indirection beat held in two cycles running");
+      end
+      ind_beat_held = rd_beat_valid[1] && !rd_beat_ready[1];
 
       for (int p = 0; p < 2; p++) begin
         if (beat_slot[p] < 0) beat_slot[p] = pick_response(p);
