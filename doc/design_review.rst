@@ -1183,3 +1183,81 @@ The following table gives the findings.
        ``fill`` with ``fill_cover``, the assertions
        ``a_served_read_unmet`` of ``chf_bcache`` and
        ``a_ind_held_written`` of ``chf_bcache_fill``
+
+12 Review of the indirection write hold
+=======================================
+
+The hold of row V6 was reviewed against the requirements and the interface
+specification by a reviewer who had no part in it. The reviewer worked back
+to back indirection beats, holder changes in the cycle of the flag, error and
+poisoned beats in the hold cycle, an abort of the holder and the dropped
+beat-ready through the change, and recomputed every term of the bound for the
+three builds. No hang, data corruption or wrong figure was found in the hold
+itself. The step-rate measurement of the same change found the pass FIFO's
+credit budget short of the step loop (row P1).
+
+The following table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 20 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - The case named as the cover of row V6 was not yet in the cache bench
+       of the reviewed tree, so no simulation aimed a fill at the served
+       lane's line read and the new assertions ran only where random
+       traffic lined one up
+     - Medium
+     - The directed case returns six indirection fills one a cycle around
+       the holder's line read on every pass of its turn
+     - ``dv/unit/bcache_turn`` (``turn_ind_write``)
+   * - X2
+     - The cover of the dropped beat-ready needs a second hold within one
+       run of delayed indirection beats. Two holds are at least about 76
+       cycles apart, and an indirection fill is one beat with 16 MSHRs, so
+       no memory latency of the suite makes such a run, and ``make
+       coverage`` would fail on the cover
+     - Medium
+     - The cover stays in the RTL and is listed as not reached in
+       simulation, with its reason. The formal job reaches the drop and
+       proves that no beat is lost or taken twice there
+     - ``fill`` and ``fill_cover`` (``c_ready_drop``)
+   * - X3
+     - The README and the test plan still gave the figures of T and W from
+       before the hold and still listed V6 as open
+     - Low
+     - Figures and the known issues follow the present bound
+     - Reading
+   * - X4
+     - Section 5.4 justified Pb as one cycle for each pass of the holder, but
+       a way given back while the holder's pass is in flight sets its wake
+       flag and sends a group that the chain does not count
+       (``turn_in_flight`` drives such wake-ups). The figures still hold,
+       because at 200 cycles a beat is held at most once, and a held or
+       skidded beat is written two cycles after it arrives, which the last
+       term of F already allows
+     - Low
+     - The text gives that reason and the latencies that it needs, and keeps
+       Pb as a margin
+     - Reading
+   * - P1
+     - A one-pass record holds two pass FIFO credits for 15 cycles (3 in
+       the scheduler and 12 in ``chf_box`` up to the selection) and one for
+       4 more (3 to the push and 1 in the FIFO), 34 credit-cycles in all.
+       The pool is 32 credits, so one pass a cycle needs 34 and the step
+       rate cannot pass 32 / 34 = 0.941. It measures 0.933 in ``perf`` and
+       0.895 in ``overlap_perf``. The token index register of
+       ``chf_epoch_tables`` added the cycle of ``chf_box`` that made the
+       loop 34
+     - Low
+     - Not fixed. A pass FIFO of at least 34 entries (40 for a two-pass
+       record) removes the limit and changes R of the bound and the FIFO's
+       area. A trial build with 64 entries ran 1.000 and 0.933. The target
+       of 0.8 is met
+     - ``make perf`` (``perf``, ``overlap_perf``), with the issue counts of
+       the perf probe

@@ -708,9 +708,17 @@ holder can hold a write, and it holds at most one. The hold delays that
 fill's install, its MSHR free and its wake-up by one cycle. Beats that
 arrive behind the held one are taken one cycle late until the indirection
 beats pause, and a second hold within such a run drops the indirection
-beat-ready, which stops the read channel for one cycle. Each hold therefore
-makes every later beat at most one cycle late, and the bound counts one
-cycle for each pass of the holder (term Pb).
+beat-ready, which stops the read channel for one cycle. Two holds are at
+least 76 cycles apart, because the holder's next group comes a step loop
+later and a new holder takes the turn only after the old one's write-back.
+An indirection fill is one beat and at most 16 are outstanding, so at a
+memory latency of 20 cycles or more no run of indirection beats lasts from
+one hold to the next. A beat is then held at most once and is written two
+cycles after it arrives, which the last term of F already allows, and the
+beat-ready never drops. The bound still adds one cycle to each counted pass
+of the holder (term Pb) as a margin, because a wake-up during the holder's
+flight can send a group that the chain does not count, and that group can
+hold a write too.
 
 The figures assume the following of the memory, which the unit cannot
 enforce:
