@@ -123,9 +123,10 @@ on the present RTL and scenes, and a missed target fails its test.
 | Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 98.7% of all branches, every cover group bin, cover property and `stress` counter of the test plan but one reached (known issues), 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
 | Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles | `make formal` |
-| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | every unit positive: chf_bcache +94.1 ps (from the indirection lookup register through the MSHR compares into the wait counts of chf_bcache_waiters), chf_rayq +739.1, chf_xform +872.0, chf_regs +939.3, chf_cone +976.7, chf_fold +1,014.9, chf_trilin +1,041.3, chf_result +1,089.1, chf_box +1,116.1, chf_mem +1,333.6, chf_top +1,457.9, chf_epoch +1,709.1 | `make synth` |
+| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit, on the tree before the priority turn | not negative | every unit positive: chf_bcache +94.1 ps (from the indirection lookup register through the MSHR compares into the wait counts of chf_bcache_waiters), chf_rayq +739.1, chf_xform +872.0, chf_regs +939.3, chf_cone +976.7, chf_fold +1,014.9, chf_trilin +1,041.3, chf_result +1,089.1, chf_box +1,116.1, chf_mem +1,333.6, chf_top +1,457.9, chf_epoch +1,709.1 | `make synth` |
 | Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 723,960 cells, 191,321.6 µm², 205 macros, no negative slack; 131 minutes of wall time, 4,947 CPU-seconds and 2.3 GB of peak memory on a loaded machine | `make synth` |
-| Units changed by the registered fill head, token index and statistics events and the done queue RAM, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | chf_bcache 206,715 cells, 79,236.9 µm², 132 macros, +54.8 ps; chf_xform 141,354 cells, 26,178.4 µm², +838.0 ps; chf_box 77,819 cells, 30,069.4 µm², +742.3 ps; chf_result 27,005 cells, 5,538.0 µm², 6 macros, +1,426.4 ps; chf_epoch 5,907 cells, 2,797.1 µm², 8 macros, +1,094.9 ps | `make synth-unit UNIT=<unit> BUILD=full` |
+| chf_bcache on the present tree, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | -1,246.5 ps, 226,517 cells (missed, known issues) | `make synth-unit UNIT=chf_bcache BUILD=full` |
+| Units changed by the registered fill head, token index and statistics events and the done queue RAM, on the tree before the priority turn, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | chf_bcache 206,715 cells, 79,236.9 µm², 132 macros, +54.8 ps; chf_xform 141,354 cells, 26,178.4 µm², +838.0 ps; chf_box 77,819 cells, 30,069.4 µm², +742.3 ps; chf_result 27,005 cells, 5,538.0 µm², 6 macros, +1,426.4 ps; chf_epoch 5,907 cells, 2,797.1 µm², 8 macros, +1,094.9 ps | `make synth-unit UNIT=<unit> BUILD=full` |
 | Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros and the result record macro |
 | Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset, on the netlist of 611,315 cells of the tree before the priority turn | `make netlist-check` |
 | Layout build netlist, one top-level test | passes | `single_job` passes on that netlist, every result equal to the model | `make netlist-check` |
@@ -271,35 +272,41 @@ Each line is a missed target, a check not yet run, or a known weakness.
   (interface specification, section 5.4), and the bound is proved only in
   part. `make formal` proves by k-induction that a starved ray takes the
   turn within as many turns as there are ray slots, that the holder has at
-  most one reservation, that no other ray allocates in the held set and that
-  the holder's records and reservation serve one lane. That every turn ends,
-  and with it the bound in cycles, is checked only in simulation. The
-  `decide` job proves on the brick side that a pass of the holder that finds
-  its indirection entry while the served lane's filled line is pinned
-  decides the lane, but its pin stands for the waiters' pin in another
-  cluster, and the indirection side (an evicted indirection line and row V6
-  below) is not proved (test plan, section 10.4). The holder checks of the
-  RTL `a_holder_out_of_mask`, `a_holder_request_served` and the record
-  checks run in simulation only. W is 84,306,820 cycles in the full
-  build and 15,382,212 in the layout build, longer than any run, so the wait
-  watchdogs cannot fire. The longest turn seen by the cache bench is 3,779
-  cycles against T of 356,956 at its 400-cycle fills.
-- A starved ray's turn can last without a bound while other rays'
-  indirection fills return (design review, row V6). An indirection fill is
-  written in the cycle after its beat arrives and is never held off, and
-  the holder's served lane is left pending whenever its indirection lookup
-  hits in the cycle of such a write. The brick fill beats are held off for
-  the served lane, and the indirection write is not yet. The bound W of
-  interface specification section 5.4 holds only while no such write meets
-  the served lane, and no test drives the case.
+  most one reservation, that no other ray allocates in the held set, that
+  the holder's records and reservation serve one lane, and that the served
+  lane is decided at the holder's next pass on the brick side (`decide`)
+  and on the indirection side, with an evicted indirection line and the
+  indirection write hold (`decide_ind`, `fill`). `turn_end` proves that a
+  turn ends within 2,832 cycles on chf_bcache_turn alone, under stated
+  bounds on the holder's passes and on each wait, and under the count of
+  waits that section 5.4 argues, so T at the build's own figures is not
+  proved (test plan, section 10.4). The pin of `decide` and `decide_ind`
+  stands for the waiters' pin, and the flag of the served lane's line read
+  that the fill harness takes as an input is tied to chf_bcache only by the
+  assertion `a_served_read_unmet`. The holder checks `a_holder_out_of_mask`
+  and `a_holder_request_served` and the record checks run in simulation
+  only. W is 84,329,700 cycles in the full build and 15,388,196 in the
+  layout build, longer than any run, so no run can reach it. Every
+  top-level test checks each turn against T and one turn for each step of
+  a slot, and the cache bench checks T and the round-robin order (test
+  plan, section 1.6).
 - No simulation drives design review row R4 (a line pinned through one
   replay group after another, which needs a fill beat forced in another
   ray's bank-read cycle in every group, a timing that the cache ports do not
-  show), V1 (every MSHR reserved for other rays at the holder's request) or
-  O6 (every slot starved at once). R2 is checked for the end of the hold
-  but not of the full-file request, and R3 on the layout build only,
-  because with eight ways a third entry of one sub-bank cannot occur for
-  two rows of one brick. `make model` covers R1 and R4.
+  show), and `make model` covers it. R3 is driven on the layout build only,
+  because with eight ways a third entry of one sub-bank cannot occur for two
+  rows of one brick. `turn_ind_write` meets the served lane's line read at
+  one issue offset on every seed, and `turn_dropped_pick` never drops a
+  slot twice in one hand-over. `turn_all_reserved` keeps the holder from
+  issuing while the file is full, because the design document does not say
+  whether a miss that finds neither a way nor an MSHR sets the holder's
+  request (a first form of the case saw the served lane take the MSHR of a
+  way given back ahead of a waiter on layout seed 1).
+- The cover `c_ind_ready_drop` of chf_bcache_fill (the indirection
+  beat-ready dropped at a second hold) is reached by the formal job
+  `fill_cover` but by no simulation, because two holds are at least 76
+  cycles apart and no run of indirection beats lasts that long (design
+  review, row X2). It is listed in `dv/coverage/known_misses.list`.
 - A lane that will replay for a third sub-bank entry still holds off a fill
   beat on its sub-bank, which costs fill latency (design review, B1).
 - The brick grid of `proto_c1` to `proto_c5`, `reserve_done` and
@@ -318,11 +325,12 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_epoch_tables, which adds one cycle to the table access of each unit
   (design document, sections 3.7 and 6). The step loop latency of section
   3.9 of the design document is computed and was not measured again.
-- `make test` was not run on its own on the present tree. Its tests ran
-  instrumented in `make coverage` of the last `.ci/run` (258 passed), and
-  `make perf` ran on the full build with the present RTL logic, before
-  changes that touched only its properties (7 of 7, every target met), and
-  `make perf BUILD=layout` with the two failures listed above.
+- `make test` was not run on its own on the present tree. Its tests run
+  instrumented in `make coverage` of `.ci/run`. The top-level list was also
+  run on the layout build, where `regs`, `commit_full`, `reads_full` and
+  `reserve_done` fail their stimulus or size checks on seed 1, because
+  they are written for the 256 rays of the full build. `make test` and
+  `make coverage` do not run the top-level list on the layout build.
 - `make pnr` has completed for five of the 25 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
   negative slack at either corner, chf_regs with the present pin set-up and
@@ -359,11 +367,21 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - No release is made. A release needs every module of the layout list
   through `make pnr`, a top-level test passed on the synthesized netlist,
   every unit positive in `make synth`, and no hang in the known issues.
-  None is known to hold on the present tree. `make synth` gave every unit
-  positive (+94.1 ps worst) on the tree before the priority turn, which
-  changed chf_bcache, and has not run since. The layout misses are listed
-  above, and the netlist test passed only on the netlist of the tree
-  before the priority turn.
+  None holds on the present tree. `make synth` gave every unit positive
+  (+94.1 ps worst) on the tree before the priority turn, and chf_bcache now
+  misses the clock (next item). The layout misses are listed above, and the
+  netlist test passed only on the netlist of the tree before the priority
+  turn.
+- chf_bcache misses 2.5 ns at the slow corner after synthesis of the full
+  build: -1,246.5 ps worst setup slack with 226,517 cells on the present
+  tree, and -991.4 ps with 224,455 cells on the tree before the indirection
+  write hold (`make synth-unit UNIT=chf_bcache BUILD=full`, one core). The
+  worst path is the same in both, from the write-back input `writeback_i`
+  through the turn, the indirection miss logic, the MSHR file and the
+  records to the wake mask of chf_bcache_waiters, and it does not pass
+  through the fill unit. The priority turn made this path, and it must be
+  cut by a register in the RTL. `make synth` of the whole design has not
+  run since the priority turn.
 - The netlist test and the reset check passed on the layout build's netlist
   of the tree before the priority turn (`make netlist-check`), and not on
   the present chf_bcache. Synthesis with the unit hierarchy gave 611,315
@@ -386,28 +404,40 @@ Each line is a missed target, a check not yet run, or a known weakness.
   do not fit the 16 KB cache, it runs 0.106 at a hit rate of 0.78, with
   about 1,900 turns.
 - `make formal` proves its properties per unit under assumptions on the
-  unit's inputs (test plan, section 10). The t property of chf_cone is a
-  bounded proof (BMC, 64 cycles), monotonic t and aperture are proved for
-  each step and not across the cone RAM. Only the cache's waiters and MSHR
-  jobs have cover jobs (`waiters_cover`, `mshr_cover`) that show their
-  assumptions can be met, and the other five proofs have none.
+  unit's inputs (test plan, section 10), and every proof has a cover job
+  that reaches each of its covers. The t property of chf_cone is a bounded
+  proof (BMC, 64 cycles). t is kept in the progress RAM of chf_rayq_sched,
+  not in the cone RAM, and `sched_t` proves that t never decreases across
+  the write-back and the next read of a slot under the assumption that a
+  write-back carries a t at least that of its pass, which `cone_t` proves
+  only to its depth. The aperture across the cone RAM and the passes from
+  chf_box to chf_fold carrying t unchanged are not proved.
 - On `shapes_small.scene`, 3 of 96 rays differ from the float64 model by 3 or
   4 LSB. The cause is the 8-bit trilinear weight, whose bound section 7.6
   of the interface specification gives with this case. A float64 model with
   the same weights is within 1 LSB on every ray.
 - The Murphi message model checks the priority turn with two sets of one
-  way, two MSHRs and up to four rays, with error fills and one abort, but
-  the four-ray run is searched only to depth 12, no run checks the drain
-  (liveness), and the model has one cache, one lane a step and atomic
-  lookups (protocol models, section 2). The pipeline model does not step
-  the turn. The directed tests `proto_c1` to `proto_c5` have only been run
-  against the fixed design.
-- The full build runs 0.933 ray-steps per cycle in test `perf`, with one
-  pass per step, every lookup a hit and no turn, where an earlier tree gave
-  1.00, and `overlap_perf` fell from 0.931 to 0.895. The same figures were
-  measured on the tree before the priority turn, so the drop came with an
-  earlier change. Its cause was not measured, and both are above the
-  target of 0.8.
+  way, two MSHRs and up to four rays, with error fills. The four-ray run is
+  searched to the end with its drain check (every ray finishes once
+  traffic stops), at one step a slot and without the abort and the
+  invalidate, which only the two-ray runs check. rumur's liveness asks only
+  that some order of events drains the unit, so a ray starved by an unfair
+  order of picks is not caught there. The drain check of the two-ray run
+  with every event did not finish in five minutes and is not run. The
+  model has one cache, one lane a step and atomic lookups, and the pipeline
+  model does not step the turn (protocol models, sections 2 and 4). `make
+  model` took 16.6 minutes on a loaded machine. The directed tests
+  `proto_c1` to `proto_c5` have only been run against the fixed design.
+- The full build runs 0.933 ray-steps per cycle in test `perf` and 0.895
+  in `overlap_perf`, where an earlier tree gave 1.00 and 0.931. Every lost
+  issue cycle is a wait for pass FIFO credits: a one-pass record holds 34
+  credit-cycles from its pick to the pop of its pass, and the pool is 32,
+  since the token index register of chf_epoch_tables added a cycle to
+  chf_box (design document, section 3.9, and design review, row P1, from
+  the issue counts of the perf probe in `make perf`). A pass FIFO of at
+  least 34 entries removes the limit (a trial build with 64 ran 1.000 and
+  0.933), and was not made, because it changes R of the turn bound and the
+  area and layout of the FIFO. Both figures meet the target of 0.8.
 - `commit_many_jobs` and `commit_many_jobs_abort` fail their stimulus
   checks in the layout build (`make perf BUILD=layout`), because that build
   fetches a job only while at most 15 older jobs are not completed, so the
