@@ -215,7 +215,7 @@ unit bench ``dv/unit/bcache_turn`` checks it, because its cases know which
 rays they have starved.
 
 The wait W of a starved ray is not checked directly, because it is longer
-than any run. In the layout build W is 15,382,212 cycles at a memory latency
+than any run. In the layout build W is 15,388,196 cycles at a memory latency
 of 200 (interface specification, section 5.4) and stays above 13,000,000
 even at a latency of 0, and the other builds have about four times as many
 slots. The largest cycle budget of the lists is 12,400,000 (``stress`` with
@@ -1189,7 +1189,8 @@ and plusargs of ``tests.list``, and every run passed:
 
 With the turn checks of section 1.6 in place, every line of ``tests.list``
 was run on the full, stripped and layout builds by ``scripts/regress.py``
-with two jobs. No turn check fired. The following table gives the results.
+with two jobs, on the tree before the indirection write hold, whose T was
+88 cycles lower. No turn check fired. The following table gives the results.
 
 ========= ==== ====== ====== ====== ============ ==================
 Build     Runs Passed Failed Turns  Longest turn T at 200 cycles
