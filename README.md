@@ -236,6 +236,7 @@ pnr-report`. Each unit port has a 500 ps delay.
 | chf_rayq_jobs | chf_rayq | 6,683 | 934.1 µm² | +806.6 ps | +85.1 ps | +1,187.0 ps | +37.6 ps | 0 | 0 |
 | chf_epoch | chf_epoch | 9,815 | 3,084.2 µm² | +835.1 ps | +65.6 ps | +1,200.1 ps | +24.4 ps | 0 | 0 |
 | chf_regs | chf_regs | 10,153 | 4,359.5 µm² | +955.8 ps | +62.9 ps | +1,501.4 ps | +19.2 ps | 0 | 0 |
+| chf_mem | chf_mem | 11,671 | 1,549.8 µm² | +946.7 ps | +85.9 ps | +1,248.9 ps | +38.5 ps | 0 | 0 |
 
 Every other module is a known issue.
 
@@ -331,18 +332,13 @@ Each line is a missed target, a check not yet run, or a known weakness.
   `reserve_done` fail their stimulus or size checks on seed 1, because
   they are written for the 256 rays of the full build. `make test` and
   `make coverage` do not run the top-level list on the layout build.
-- `make pnr` has completed for five of the 25 modules of the layout
+- `make pnr` has completed for six of the 25 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
-  negative slack at either corner, chf_regs with the present pin set-up and
-  the other four with the earlier one. The others are misses or were not
-  run:
-  - chf_mem missed after two attempts. With the earlier floorplan (fixed
-    density 0.55, pins six tracks apart) it reached 14.5 GB in its first
-    detailed routing pass and was stopped. With the present floorplan it
-    was killed by the kernel at 8.3 GB of memory in detailed routing, with
-    1,623 violations left in its first optimization pass. Its 10,598 cells
-    carry the AXI ports of every read and write source, so the pin count and
-    not the logic sets its routing.
+  negative slack at either corner, chf_regs and chf_mem with the present
+  pin set-up and the other four with the earlier one. chf_mem, run alone
+  with three router threads beside other work, took 75.8 minutes at a peak
+  of 4.6 GB, and its detailed routing left 253, 219 and then 0 violations
+  after its first pass. The others are misses or were not run:
   - chf_trilin_lane missed after two attempts. With the present floorplan it
     reached detailed routing with +671 ps worst setup and +26.1 ps worst hold
     slack after global route, and was stopped with 2,265 violations after
