@@ -1220,11 +1220,10 @@ The following table gives the findings.
      - The cover of the dropped beat-ready needs a second hold within one
        run of delayed indirection beats. Two holds are at least about 76
        cycles apart, and an indirection fill is one beat with 16 MSHRs, so
-       no memory latency of the suite makes such a run, and ``make
-       coverage`` would fail on the cover
+       no memory latency of the suite makes such a run and no simulation
+       shows the drop
      - Medium
-     - The cover stays in the RTL and is listed as not reached in
-       simulation, with its reason. The formal job reaches the drop and
+     - The cover stays in the RTL, and the formal job reaches the drop and
        proves that no beat is lost or taken twice there
      - ``fill`` and ``fill_cover`` (``c_ready_drop``)
    * - X3

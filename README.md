@@ -250,10 +250,10 @@ Each line is a missed target, a check not yet run, or a known weakness.
   than that in flight, descriptor fetch waits for a completion and the bound
   does not hold for that job.
 - The `stress` cover point `mshr_full_during_tokens` (every MSHR busy
-  while a commit's copy tokens are in flight) is no longer reached. The
-  stress runs met it by chance, twice in the whole suite, and after the
-  stress stimulus changed with the stalled-job rule and the table access of
-  chf_box and chf_xform grew by one cycle no run meets it. It is listed in
+  while a commit's copy tokens are in flight) is met only by chance. No
+  run met it after the stress stimulus changed with the stalled-job rule
+  and the table access of chf_box and chf_xform grew by one cycle, and one
+  run met it once in the last `make coverage`. It stays listed in
   `dv/coverage/known_misses.list` and needs a directed stimulus.
 - The 256-cycle bound on a stalled job's status write was measured at the
   top level with COMMIT before and after the lookup (6 and 21 cycles), but
@@ -307,7 +307,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
   beat-ready dropped at a second hold) is reached by the formal job
   `fill_cover` but by no simulation, because two holds are at least 76
   cycles apart and no run of indirection beats lasts that long (design
-  review, row X2). It is listed in `dv/coverage/known_misses.list`.
+  review, row X2). `make coverage` counts the cover properties of the
+  testbench and the points of the test plan, not those of the RTL.
 - A lane that will replay for a third sub-bank entry still holds off a fill
   beat on its sub-bank, which costs fill latency (design review, B1).
 - The brick grid of `proto_c1` to `proto_c5`, `reserve_done` and
