@@ -122,7 +122,7 @@ on the present RTL and scenes, and a missed target fails its test.
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
 | Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 98.7% of all branches, every cover group bin, cover property and `stress` counter of the test plan but one reached (known issues), 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
-| Formal proofs of the formal build | every proof passes | 7 of 7 pass, six by k-induction and one by BMC to 64 cycles | `make formal` |
+| Formal proofs of the formal build | every proof passes | 12 of 12 pass, eleven unbounded (k-induction, and abc pdr for `fold`) and one by BMC to 64 cycles, and each has a cover job that reaches every cover | `make formal` |
 | Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit, on the tree before the priority turn | not negative | every unit positive: chf_bcache +94.1 ps (from the indirection lookup register through the MSHR compares into the wait counts of chf_bcache_waiters), chf_rayq +739.1, chf_xform +872.0, chf_regs +939.3, chf_cone +976.7, chf_fold +1,014.9, chf_trilin +1,041.3, chf_result +1,089.1, chf_box +1,116.1, chf_mem +1,333.6, chf_top +1,457.9, chf_epoch +1,709.1 | `make synth` |
 | Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 723,960 cells, 191,321.6 µm², 205 macros, no negative slack; 131 minutes of wall time, 4,947 CPU-seconds and 2.3 GB of peak memory on a loaded machine | `make synth` |
 | chf_bcache on the present tree, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | -1,246.5 ps, 226,517 cells (missed, known issues) | `make synth-unit UNIT=chf_bcache BUILD=full` |
@@ -134,36 +134,29 @@ on the present RTL and scenes, and a missed target fails its test.
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
 The last whole run of `.ci/run` on a clean clone with an empty HOME, on
-an eight-core machine that also built the netlist test at low priority,
-passed in 3,240 s of wall time and 13,827 s of CPU time (user and system).
-Its steps took the times below.
+an eight-core machine with no other load, passed in 2,853 s of wall time
+and 13,375 s of CPU time (user and system). Its steps took the times below.
 
 | Step | Wall | CPU (user and system) | Result |
 | --- | --- | --- | --- |
-| `make lint` | 37 s | 38 s | both builds clean |
-| `make elab` | 59 s | 59 s | both builds clean |
-| `make coverage` | 1,382 s | 8,052 s | 258 passed, 0 failed; 99.3% of lines and 98.9% of branches, one cover point known missed |
-| `make formal` | 223 s | 760 s | 9 of 9 jobs pass (7 proofs and 2 cover jobs) |
-| `make mutants` | 1,540 s | 4,918 s | 29 killed, 1 proved equivalent, none waived or survived; the unmutated runs taken from the coverage step |
+| `make lint` | 40 s | 40 s | both builds clean |
+| `make elab` | 44 s | 45 s | both builds clean |
+| `make coverage` | 1,037 s | 7,543 s | 258 passed, 0 failed; 99.3% of lines and 98.9% of branches, one cover point listed as known missed and reached once |
+| `make formal` | 304 s | 1,074 s | 23 of 23 jobs pass (12 proofs and 11 cover jobs) |
+| `make mutants` | 1,426 s | 4,669 s | 29 killed, 1 proved equivalent, none waived or survived; the unmutated runs taken from the coverage step |
 
-After that run the `decide` proof and its cover job joined `make formal`,
-and the whole target then passed with 11 of 11 jobs in 800 CPU-seconds
-(`make formal FORMAL_JOBS=2` on the same loaded machine), so a run of
-`.ci/run` now takes about 13,900 CPU-seconds.
-
-From its CPU time the whole run needs at least 116 minutes on two cores,
-close to the 120-minute limit of CI (known issues). The largest single
-tasks are the cache bench's instrumented build (1,342 CPU-seconds in a
-separate build), its rebuild for each of its seven mutants (about 200 to
-290 CPU-seconds each), the two instrumented top-level builds (850 and 797
-CPU-seconds in a partial `make coverage` run) and the 176 instrumented
-top-level runs (about 3,100 CPU-seconds together, derived from the same
-partial run). This is an estimate, not a run on two cores. `make perf` and `make model` are
-not part of CI. `make model` runs three message-model runs that must pass
-(the longest 122 s), six with one part of the priority turn taken out that
-must fail on their property, and the pipeline model (160 s). The whole
-target took 11 minutes at one thread on a loaded machine (protocol models,
-section 4).
+After that run only the documents changed. From its CPU time the whole run
+needs at least 112 minutes on two cores, close to the 120-minute limit of CI
+(known issues). This is an estimate, not a run on two cores. The largest
+single tasks are the instrumented builds of the cache benches and of the two
+top-level builds, the 176 instrumented top-level runs, and the rebuild of
+the cache bench for each of its seven mutants (about 210 to 290
+CPU-seconds each). `make perf` and `make model` are not part of CI. `make
+model` runs three message-model runs that must pass (the longest 246 s on
+a loaded machine), seven with one part of the priority
+turn taken out that must fail on their property, among them the drain run,
+and the pipeline model (121 s). The whole target took 16.6 minutes at two
+threads on a loaded machine (protocol models, section 4).
 
 ### Layout
 
@@ -449,15 +442,15 @@ Each line is a missed target, a check not yet run, or a known weakness.
   chf_bcache_waiters stay counted as missed, and `scripts/coverage.py`
   judges that a file needs a coverage point from its text, not from the
   elaborated design.
-- `.ci/run` takes about 13,900 CPU-seconds, so a machine of two cores would
-  need at least 116 minutes, close to the 120-minute limit of CI, against a
+- `.ci/run` takes 13,375 CPU-seconds, so a machine of two cores would
+  need at least 112 minutes, close to the 120-minute limit of CI, against a
   target of 7,200 CPU-seconds, which is missed after two attempts. This is
-  an estimate from the eight-core run above. The coverage step takes 8,052
-  CPU-seconds (the cache bench's instrumented build, the two instrumented
-  top-level builds and the top-level runs), the mutants 4,918 (mostly
+  an estimate from the eight-core run above. The coverage step takes 7,543
+  CPU-seconds (the cache benches' instrumented builds, the two instrumented
+  top-level builds and the top-level runs), the mutants 4,669 (mostly
   the seven rebuilds of the cache bench, because a one-line change alters
   most of its generated C++ and the shared precompiled header) and the
-  proofs 800. The mutant step now takes its unmutated runs from the
+  23 formal jobs 1,074. The mutant step takes its unmutated runs from the
   coverage step (1,860 CPU-seconds less than the run before). Measured and
   not kept: ccache (no hit in a clean build), split C++ functions, object
   reuse across a mutant rebuild, -O0 mutants, and leaving the testbench out
