@@ -423,6 +423,7 @@ module chf_rayq_jobs
   // the slot clears it. The oldest bound job with ray 0 still to admit under
   // an epoch that has not started owns that epoch's reserved ray slot.
   logic       [MAX_EPOCHS-1:0] started_q;
+  job_index_t [      JOBS-1:0] distance;
   logic       [      JOBS-1:0] in_window;
   logic       [      JOBS-1:0] first_candidate;
   logic                        first_found;
@@ -433,7 +434,9 @@ module chf_rayq_jobs
 
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      in_window[j] = job_ptr_t'(job_index_t'(j) - admit_job) < bound_jobs;
+      // The distance wraps at the job index width before it is compared
+      distance[j] = job_index_t'(j) - admit_job;
+      in_window[j] = job_ptr_t'(distance[j]) < bound_jobs;
       first_candidate[j] = in_window[j] && bound_q[j] && !aborted_q[j] && !abort_hit[j] &&
           !first_taken_q[j] && ray_count_q[j] != '0 && !started_q[epoch_q[j]];
     end
