@@ -38,8 +38,8 @@ Port            Direction Type            Description
 ``axil_resp_o`` out       ``axil_resp_t`` AXI4-Lite responses
 ``axi_req_o``   out       ``axi_req_t``   AXI4 master requests
 ``axi_resp_i``  in        ``axi_resp_t``  AXI4 master responses
-``irq_o``       out       logic           Interrupt, level, high while any enabled
-                                          IRQ_STATUS bit is set
+``irq_o``       out       logic           Interrupt (section 3.6), level, synchronous to
+                                          ``clk_i`` (sample it on ``clk_i``)
 =============== ========= =============== ==========================================
 
 The reset is synchronized on deassertion inside the unit. After reset every
@@ -100,12 +100,14 @@ Offset   Name              Access Reset      Content
                                              [25] smooth blending, [26] statistics
 0x008    CONTROL           RW     0          [0] ENABLE, fetch jobs from the ring
 0x00C    STATUS            RO     0x1        [0] IDLE, [1] STAGING_BUSY, [2] COMMIT_PENDING
-0x010    RING_BASE         RW     0          Job ring byte address, bits 4:0 ignored
+0x010    RING_BASE         RW     0          Job ring byte address, bits 4:0 ignored and
+                                             read as 0
 0x014    RING_SIZE         RW     0          [4:0] log2 of ring entries, 0 to 16 (larger
-                                             values act as 16)
+                                             values are stored as written and act as 16)
 0x018    RING_TAIL         RW     0          [15:0] index of the next free ring entry
 0x01C    RING_HEAD         RO     0          [15:0] index of the oldest job not completed
-0x020    ATLAS_BASE        RW     0          Brick atlas byte address, bits 8:0 ignored
+0x020    ATLAS_BASE        RW     0          Brick atlas byte address, bits 8:0 ignored and
+                                             read as 0
 0x024    COMMIT            WO     \-         Write any value to commit the staging bank
 0x028    EPOCH_CURRENT     RO     0          [7:0] sequence number of the newest committed epoch
 0x02C    EPOCH_RETIRED     RO     0          [7:0] sequence number of the last retired epoch,
@@ -122,16 +124,22 @@ Offset   Name              Access Reset      Content
                                              are used (0 there disables)
 0x054    BLEND_FACTOR      RW     0          Smooth-blend factor q = 1/(4r), u15.16
 0x058    IND_BASE          RW     0          Indirection table byte address, bit 0 ignored
+                                             and read as 0
 0x05C    INST_COUNT        RW     0          [4:0] number of instances, 0 to 16
                                              (17 to 31 in these bits is stored as 16)
 0x060    IND_INVAL_BASE    RW     0          First byte address of the indirection range to
-                                             invalidate, bits 4:0 ignored
+                                             invalidate, bits 4:0 ignored and read as 0
 0x064    IND_INVAL_LINES   RW     0          [15:0] number of 32-byte lines in that range
 0x080    INVAL[0..15]      RW     0          [14:0] atlas slot, [31] VALID
 0x100    STAT[0..13]       RO     0          Statistics counters, table in section 3.5
 0x13C    STAT_CLEAR        WO     \-         Write any value to clear every counter
 0x400    INSTANCE[0..15]   RW     0          Instance records, 16 words each (section 4.6)
 ======== ================= ====== ========== =============================================
+
+STATUS.IDLE is set while no fetched job (section 3.2) is still to complete,
+no ray or copy token is in the pipeline, and no read or write of the master
+is outstanding, fills for aborted rays included. Jobs posted and not fetched
+do not clear it.
 
 The staging bank is the group of registers from K to INSTANCE, apart from the
 statistics. Its content becomes an epoch at COMMIT.
