@@ -169,14 +169,16 @@ The ring holds 2^RING_SIZE descriptors of 32 bytes at RING_BASE. Software
 writes descriptors at RING_TAIL and then advances RING_TAIL modulo the ring
 size. While CONTROL.ENABLE is set the unit fetches descriptors in ring order
 from its own fetch pointer, which starts at 0 after reset, up to RING_TAIL.
-Jobs complete in ring order, and RING_HEAD advances by one, modulo the ring
-size, as each job completes. The ring is empty when RING_HEAD equals
-RING_TAIL and no job is in flight. A full ring cannot be told from an empty
-one, so at most 2^RING_SIZE - 1 jobs may be posted and not completed
-(section 10). A job is posted when a RING_TAIL write that passes its entry
-takes effect. RING_BASE and RING_SIZE can be written only while the ring is
-stopped, with STATUS.IDLE set and RING_HEAD equal to RING_TAIL, and a
-RING_TAIL write must name an entry of the ring (section 3.1).
+A job is fetched when the unit requests its descriptor, which can come many
+cycles before the descriptor's AR. Jobs complete in ring order, and
+RING_HEAD advances by one, modulo the ring size, as each job completes. The
+ring is empty when RING_HEAD equals RING_TAIL and no job is in flight. A
+full ring cannot be told from an empty one, so at most 2^RING_SIZE - 1 jobs
+may be posted and not completed (section 10). A job is posted when a
+RING_TAIL write that passes its entry takes effect. RING_BASE and RING_SIZE
+can be written only while the ring is stopped, with STATUS.IDLE set and
+RING_HEAD equal to RING_TAIL, and a RING_TAIL write must name an entry of
+the ring (section 3.1).
 
 A fetched job holds one of four job slots while it admits rays, and one entry
 of the completion table from its descriptor fetch until it completes. A job
@@ -203,10 +205,12 @@ oldest job completes, and jobs already fetched are not affected.
 
 Status writes are issued in ring order, and the status write of a job can be
 issued before the response to the status write of the job before it. A job
-completes at the response to its own status write.
+completes at the response to its own status write. RING_HEAD advances and
+IRQ_STATUS.JOB_DONE is set three cycles after the B handshake of that write.
 
-Clearing CONTROL.ENABLE stops further descriptor fetches. Jobs already fetched
-run to completion.
+Clearing CONTROL.ENABLE stops further descriptor requests, and a descriptor
+requested before the clear is still read. Jobs already fetched run to
+completion.
 
 3.3 Epochs and commit
 ---------------------
@@ -384,15 +388,25 @@ is the same in both cases.
 A write to ABORT names a ring index. If the job at that index is in flight,
 its remaining rays are not admitted, its parked rays are woken, and each of
 its admitted rays finishes at its next pass through the pipeline with status
-ABORTED. If the job has not yet been fetched, the abort is remembered (one
-entry, a later ABORT replaces it) and the job fails at fetch with status
-ABORTED, admitting no ray. An ABORT naming a completed job has no effect.
-The job completes with status ABORTED when the results of its admitted rays
-have been written. Which rays finish normally and which are aborted is
-decided by timing, so the order is free, but every admitted ray has exactly
-one result. A ray that already failed at admission keeps its own status.
-ABORT is never refused, also while STAGING_BUSY is set. An ABORT that arrives
-after the job's status write has been issued does not change its code.
+ABORTED. The job completes with status ABORTED when the results of its
+admitted rays have been written. Which rays finish normally and which are
+aborted is decided by timing, so the order is free, but every admitted ray
+has exactly one result. A ray that already failed at admission keeps its own
+status.
+
+If the job has been posted and not yet fetched (section 3.2), the abort is
+remembered (one entry, which a later ABORT of another such job replaces),
+and the job fails at its lookup (section 3.3) with status ABORTED, or
+DESC_ERROR or EPOCH_RETIRED where those apply (section 4.1), admitting no
+ray. An ABORT naming a completed job, or an index that holds no posted job,
+has no effect. The index must name an entry of the ring (rule C10 of
+section 10). ABORT is never refused, also while STAGING_BUSY is set.
+
+A job's status code is fixed when its status write is queued, which is
+after the response to the job's last result write and before the status
+write's AWVALID. An ABORT that takes effect from the cycle before that
+response (for a job without results, from the cycle before it closes) until
+the AWVALID can give either code, and a later one does not change it.
 
 An ABORT of a job that waits for a future epoch makes it fail with ABORTED,
 admitting no ray. For a stalled job (section 3.3.1) the outcome depends on
@@ -668,7 +682,7 @@ The following rules hold under every timing.
   bound or as its sample.
 * Results of a job are all acknowledged before its status word is written,
   and its completion (RING_HEAD and JOB_DONE) follows the status write's
-  response.
+  response (section 3.2).
 
 5.4 Forward progress
 --------------------
@@ -1169,7 +1183,7 @@ Status writes of different jobs                 Ring order, without waiting for 
 Completion table full at a descriptor fetch     The fetch waits for the oldest job to complete
 ABORT of a closed job not yet completed         Its rays in flight finish ABORTED, and the job
                                                 takes ABORTED by the precedence of section 4.1
-                                                unless its status write has been issued
+                                                unless its code has been fixed (section 3.4)
 Two epochs ready to retire in one cycle         Reported one cycle apart, older first
 Slot released behind an older live epoch        The slot can take a new epoch, and the
                                                 retirement is reported after the older one's
@@ -1195,12 +1209,11 @@ replay and the counts of HITS, CONFLICTS, REPLAYS and PASSES.
 ====================
 
 The unit gives a defined outcome to every breach of this specification that
-it can see from its registers and its memory traffic: a refused register
-write (section 3.1), an out-of-range field that is clamped or ignored, a
-failed job (sections 3.3 and 4.1) or a failed ray (section 4.4). The rules
-below cannot be seen by the unit, and software must keep them. A breach of
-C1 to C7 does not stop the unit, but the results and status words that it
-writes are then not specified.
+it checks: a refused register write (section 3.1), an out-of-range field
+that is clamped or ignored, a failed job (sections 3.3 and 4.1) or a failed
+ray (section 4.4). The rules below are not checked by the unit, and software
+must keep them. A breach of C1 to C7 does not stop the unit, but the results
+and status words that it writes are then not specified.
 
 The following table gives the rules that software must keep.
 
@@ -1230,9 +1243,13 @@ C8    A job that names a future epoch is followed by the COMMITs that
       create it, or by an ABORT, because the unit waits for it without a
       time limit unless it is stalled (section 3.3.1)
 C9    The memory answers every AXI request of the master (section 2.1)
+C10   An ABORT names an entry of the ring (section 3.4)
 ===== =====================================================================
 
 With C1 broken, a RING_TAIL write can make the ring look empty while jobs
 are posted, and the unit then fetches none of them. With C8 broken, the ring
 waits behind the job until software ends it with an ABORT. With C9 broken,
-the jobs that need the missing response never complete.
+the jobs that need the missing response never complete. With C10 broken, the
+ABORT aborts the closed job, if there is one, whose index equals its value
+modulo the ring size. Otherwise it can take the place of the remembered
+ABORT, and it then aborts no job unless RING_SIZE is enlarged.
