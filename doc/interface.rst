@@ -419,7 +419,8 @@ Within the bound of section 3.3.1 a testbench must accept either code.
 
 The statistics counters exist in the full build. In the stripped build they
 read as 0. Each is a 32-bit counter that wraps, cleared by reset and by a
-write to STAT_CLEAR.
+write to STAT_CLEAR. An event within two cycles of a STAT_CLEAR write taking
+effect may be counted on either side of the clear.
 
 The following table gives the counters.
 
@@ -427,7 +428,9 @@ The following table gives the counters.
 Offset Name          Counts
 ====== ============= ======================================================
 0x100  CYCLES        Cycles in which STATUS.IDLE is clear
-0x104  STEPS         Completed ray steps (cone updates)
+0x104  STEPS         Steps completed, counted as each step ends, so that over a
+                     run it is the sum of the step counts of the results
+                     (section 4.4)
 0x108  PASSES        Passes pushed into the pass FIFO, tokens included
 0x10C  TWO_PASS      Steps whose selection needed two passes
 0x110  REPLAYS       Replay pass groups issued
@@ -437,7 +440,7 @@ Offset Name          Counts
 0x120  MISSES        Lookups that missed (primary or merged, brick or indirection)
 0x124  CONFLICTS     Lookups replayed for a bank conflict, a second primary miss,
                      a full MSHR file or a fill write
-0x128  RAYS          Results written
+0x128  RAYS          Result writes, counted as each is queued, before its AWVALID
 0x12C  FILLS         Brick and indirection fills completed
 0x130  ADMITS        Rays admitted
 0x134  COMMIT_WAIT   Cycles from the most recent commit taking its epoch slot
@@ -455,8 +458,9 @@ line but were replayed for a conflict or a fill write.
 -------------
 
 IRQ_STATUS.JOB_DONE is set when a job completes, EPOCH_RETIRED when an epoch
-retires and ERROR when any ERROR_STATUS bit is newly set. ``irq_o`` is high
-while (IRQ_STATUS & IRQ_ENABLE) is not zero. A write of one clears an
+retires and ERROR when an error sets an ERROR_STATUS bit that is 0, or one
+that a write clears in the same cycle. ``irq_o`` is high while
+(IRQ_STATUS & IRQ_ENABLE) is not zero. A write of one clears an
 IRQ_STATUS bit, and an event in the same cycle as the clear sets it again.
 
 4 Memory formats
@@ -1050,7 +1054,8 @@ truncated as in section 6.4, a float64 model agrees with the unit within
 ========
 
 The following table gives every error and its effect. Each sets its sticky
-bit in ERROR_STATUS, which sets IRQ_STATUS.ERROR.
+bit in ERROR_STATUS. It also sets IRQ_STATUS.ERROR if the bit was 0 or a
+write clears the bit in the same cycle (section 3.6).
 
 === ============== ============================================================
 Bit Name           Cause and effect
