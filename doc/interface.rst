@@ -52,6 +52,10 @@ and the AXI outputs are idle.
 The master has a 32-bit byte address, 256-bit data and 5-bit IDs. It follows
 these rules, which a testbench may check.
 
+* The master reads only posted descriptors, the ray records and lists of a
+  job below its ray count, the indirection lines that a live epoch's
+  instances reach and the bricks that they name, and it writes only results
+  and status words.
 * Every burst is INCR with AxSIZE = 5 (32 bytes), 32-byte aligned, of 1 to 16
   beats, and never crosses a 4 KB boundary.
 * At most 32 reads are outstanding. Each outstanding read uses a distinct ARID,
@@ -161,6 +165,8 @@ RING_TAIL                    Bits 15:0 of the written value are at or above
 ATLAS_BASE                   STATUS.IDLE is clear
 Staging registers and COMMIT STATUS.STAGING_BUSY is set (section 3.3)
 ============================ ==========================================================
+
+A write that changes ATLAS_BASE removes every cached brick.
 
 3.2 Job ring
 ------------
@@ -278,13 +284,15 @@ is updated and IRQ_STATUS.EPOCH_RETIRED is set.
 
 Software may rewrite a brick slot of the atlas once every epoch that can
 reach it has retired, and must then name the slot in the invalidate list of
-the next epoch that can reach it. The invalidate list (up to 16 atlas slots)
-and the indirection range (IND_INVAL_BASE, IND_INVAL_LINES lines) of an epoch
-are applied to the brick cache before any ray of that epoch is issued. An
-invalidation removes the cached copy and also discards a fill of that slot or
-line that is in flight, so a later ray reads the new content from memory. The
-list may also name a slot whose content has not changed, which is then
-simply read again.
+the next epoch that can reach it, unless ATLAS_BASE is changed after the
+rewrite (section 3.1). The invalidate list (up to 16 atlas slots) and the
+indirection range (IND_INVAL_BASE, IND_INVAL_LINES lines) of an epoch are
+applied to the brick cache before any ray of that epoch is issued. A range
+that reaches the top of the address space ends there and does not wrap to
+address 0. An invalidation removes the cached copy and also discards a fill
+of that slot or line that is in flight, so a later ray reads the new content
+from memory. The list may also name a slot whose content has not changed,
+which is then simply read again.
 
 3.3.1 Stalled jobs
 ~~~~~~~~~~~~~~~~~~
@@ -1235,10 +1243,11 @@ C3    The result array and status word of a job in flight do not overlap
       or the result array of another job in flight
 C4    A brick slot is rewritten only after every epoch that can reach it
       has retired, and it is then named in the invalidate list of the next
-      epoch that can reach it (section 3.3)
+      epoch that can reach it, unless ATLAS_BASE is changed after the
+      rewrite (section 3.3)
 C5    An indirection line that a live epoch can read is not changed, and
       a changed line is covered by the indirection range of the next epoch
-      that reads it
+      that reads it, which does not wrap (section 3.3)
 C6    Each instance record meets the box, margin and grid rules of
       section 4.6, so that the box bound and the margin value are lower
       bounds of the true distance
