@@ -681,6 +681,11 @@ step uses t = tmin. Steps of one ray are strictly sequential. Steps of
 different rays are interleaved in an order that is free, and results are
 written in the order in which rays finish, which is free.
 
+A step samples its selected candidates in passes through the four sampler
+lanes, and a step that selects five or more candidates takes two passes.
+The rate in steps per cycle is therefore the pass rate divided by the passes
+per step (section 3.5).
+
 5.3 Exactly-once rules
 ----------------------
 

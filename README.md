@@ -105,7 +105,9 @@ NumPy, and for the flow targets OpenROAD with the ASAP7 platform.
 
 The figures below were measured in this repository. Each names the target
 that produced it. The step-rate, commit and visibility figures were measured
-on the present RTL and scenes, and a missed target fails its test.
+on the present RTL and scenes, and a missed target fails its test. A step
+that selects five or more candidates takes two passes, so the rate in steps
+is the pass rate divided by passes per step.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
