@@ -38,8 +38,8 @@ Port            Direction Type            Description
 ``axil_resp_o`` out       ``axil_resp_t`` AXI4-Lite responses
 ``axi_req_o``   out       ``axi_req_t``   AXI4 master requests
 ``axi_resp_i``  in        ``axi_resp_t``  AXI4 master responses
-``irq_o``       out       logic           Interrupt, level, high while any enabled
-                                          IRQ_STATUS bit is set
+``irq_o``       out       logic           Interrupt (section 3.6), level, synchronous to
+                                          ``clk_i`` (sample it on ``clk_i``)
 =============== ========= =============== ==========================================
 
 The reset is synchronized on deassertion inside the unit. After reset every
@@ -52,6 +52,10 @@ and the AXI outputs are idle.
 The master has a 32-bit byte address, 256-bit data and 5-bit IDs. It follows
 these rules, which a testbench may check.
 
+* The master reads only posted descriptors, the ray records and lists of a
+  job below its ray count, the indirection lines that a live epoch's
+  instances reach and the bricks that they name, and it writes only results
+  and status words.
 * Every burst is INCR with AxSIZE = 5 (32 bytes), 32-byte aligned, of 1 to 16
   beats, and never crosses a 4 KB boundary.
 * At most 32 reads are outstanding. Each outstanding read uses a distinct ARID,
@@ -100,12 +104,14 @@ Offset   Name              Access Reset      Content
                                              [25] smooth blending, [26] statistics
 0x008    CONTROL           RW     0          [0] ENABLE, fetch jobs from the ring
 0x00C    STATUS            RO     0x1        [0] IDLE, [1] STAGING_BUSY, [2] COMMIT_PENDING
-0x010    RING_BASE         RW     0          Job ring byte address, bits 4:0 ignored
+0x010    RING_BASE         RW     0          Job ring byte address, bits 4:0 ignored and
+                                             read as 0
 0x014    RING_SIZE         RW     0          [4:0] log2 of ring entries, 0 to 16 (larger
-                                             values act as 16)
+                                             values are stored as written and act as 16)
 0x018    RING_TAIL         RW     0          [15:0] index of the next free ring entry
 0x01C    RING_HEAD         RO     0          [15:0] index of the oldest job not completed
-0x020    ATLAS_BASE        RW     0          Brick atlas byte address, bits 8:0 ignored
+0x020    ATLAS_BASE        RW     0          Brick atlas byte address, bits 8:0 ignored and
+                                             read as 0
 0x024    COMMIT            WO     \-         Write any value to commit the staging bank
 0x028    EPOCH_CURRENT     RO     0          [7:0] sequence number of the newest committed epoch
 0x02C    EPOCH_RETIRED     RO     0          [7:0] sequence number of the last retired epoch,
@@ -122,16 +128,22 @@ Offset   Name              Access Reset      Content
                                              are used (0 there disables)
 0x054    BLEND_FACTOR      RW     0          Smooth-blend factor q = 1/(4r), u15.16
 0x058    IND_BASE          RW     0          Indirection table byte address, bit 0 ignored
+                                             and read as 0
 0x05C    INST_COUNT        RW     0          [4:0] number of instances, 0 to 16
                                              (17 to 31 in these bits is stored as 16)
 0x060    IND_INVAL_BASE    RW     0          First byte address of the indirection range to
-                                             invalidate, bits 4:0 ignored
+                                             invalidate, bits 4:0 ignored and read as 0
 0x064    IND_INVAL_LINES   RW     0          [15:0] number of 32-byte lines in that range
 0x080    INVAL[0..15]      RW     0          [14:0] atlas slot, [31] VALID
 0x100    STAT[0..13]       RO     0          Statistics counters, table in section 3.5
 0x13C    STAT_CLEAR        WO     \-         Write any value to clear every counter
 0x400    INSTANCE[0..15]   RW     0          Instance records, 16 words each (section 4.6)
 ======== ================= ====== ========== =============================================
+
+STATUS.IDLE is set while no fetched job (section 3.2) is still to complete,
+no ray or copy token is in the pipeline, and no read or write of the master
+is outstanding, fills for aborted rays included. Jobs posted and not fetched
+do not clear it.
 
 The staging bank is the group of registers from K to INSTANCE, apart from the
 statistics. Its content becomes an epoch at COMMIT.
@@ -154,6 +166,8 @@ ATLAS_BASE                   STATUS.IDLE is clear
 Staging registers and COMMIT STATUS.STAGING_BUSY is set (section 3.3)
 ============================ ==========================================================
 
+A write that changes ATLAS_BASE removes every cached brick.
+
 3.2 Job ring
 ------------
 
@@ -161,14 +175,16 @@ The ring holds 2^RING_SIZE descriptors of 32 bytes at RING_BASE. Software
 writes descriptors at RING_TAIL and then advances RING_TAIL modulo the ring
 size. While CONTROL.ENABLE is set the unit fetches descriptors in ring order
 from its own fetch pointer, which starts at 0 after reset, up to RING_TAIL.
-Jobs complete in ring order, and RING_HEAD advances by one, modulo the ring
-size, as each job completes. The ring is empty when RING_HEAD equals
-RING_TAIL and no job is in flight. A full ring cannot be told from an empty
-one, so at most 2^RING_SIZE - 1 jobs may be posted and not completed
-(section 10). A job is posted when a RING_TAIL write that passes its entry
-takes effect. RING_BASE and RING_SIZE can be written only while the ring is
-stopped, with STATUS.IDLE set and RING_HEAD equal to RING_TAIL, and a
-RING_TAIL write must name an entry of the ring (section 3.1).
+A job is fetched when the unit requests its descriptor, which can come many
+cycles before the descriptor's AR. Jobs complete in ring order, and
+RING_HEAD advances by one, modulo the ring size, as each job completes. The
+ring is empty when RING_HEAD equals RING_TAIL and no job is in flight. A
+full ring cannot be told from an empty one, so at most 2^RING_SIZE - 1 jobs
+may be posted and not completed (section 10). A job is posted when a
+RING_TAIL write that passes its entry takes effect. RING_BASE and RING_SIZE
+can be written only while the ring is stopped, with STATUS.IDLE set and
+RING_HEAD equal to RING_TAIL, and a RING_TAIL write must name an entry of
+the ring (section 3.1).
 
 A fetched job holds one of four job slots while it admits rays, and one entry
 of the completion table from its descriptor fetch until it completes. A job
@@ -195,10 +211,12 @@ oldest job completes, and jobs already fetched are not affected.
 
 Status writes are issued in ring order, and the status write of a job can be
 issued before the response to the status write of the job before it. A job
-completes at the response to its own status write.
+completes at the response to its own status write. RING_HEAD advances and
+IRQ_STATUS.JOB_DONE is set three cycles after the B handshake of that write.
 
-Clearing CONTROL.ENABLE stops further descriptor fetches. Jobs already fetched
-run to completion.
+Clearing CONTROL.ENABLE stops further descriptor requests, and a descriptor
+requested before the clear is still read. Jobs already fetched run to
+completion.
 
 3.3 Epochs and commit
 ---------------------
@@ -266,13 +284,15 @@ is updated and IRQ_STATUS.EPOCH_RETIRED is set.
 
 Software may rewrite a brick slot of the atlas once every epoch that can
 reach it has retired, and must then name the slot in the invalidate list of
-the next epoch that can reach it. The invalidate list (up to 16 atlas slots)
-and the indirection range (IND_INVAL_BASE, IND_INVAL_LINES lines) of an epoch
-are applied to the brick cache before any ray of that epoch is issued. An
-invalidation removes the cached copy and also discards a fill of that slot or
-line that is in flight, so a later ray reads the new content from memory. The
-list may also name a slot whose content has not changed, which is then
-simply read again.
+the next epoch that can reach it, unless ATLAS_BASE is changed after the
+rewrite (section 3.1). The invalidate list (up to 16 atlas slots) and the
+indirection range (IND_INVAL_BASE, IND_INVAL_LINES lines) of an epoch are
+applied to the brick cache before any ray of that epoch is issued. A range
+that reaches the top of the address space ends there and does not wrap to
+address 0. An invalidation removes the cached copy and also discards a fill
+of that slot or line that is in flight, so a later ray reads the new content
+from memory. The list may also name a slot whose content has not changed,
+which is then simply read again.
 
 3.3.1 Stalled jobs
 ~~~~~~~~~~~~~~~~~~
@@ -376,15 +396,25 @@ is the same in both cases.
 A write to ABORT names a ring index. If the job at that index is in flight,
 its remaining rays are not admitted, its parked rays are woken, and each of
 its admitted rays finishes at its next pass through the pipeline with status
-ABORTED. If the job has not yet been fetched, the abort is remembered (one
-entry, a later ABORT replaces it) and the job fails at fetch with status
-ABORTED, admitting no ray. An ABORT naming a completed job has no effect.
-The job completes with status ABORTED when the results of its admitted rays
-have been written. Which rays finish normally and which are aborted is
-decided by timing, so the order is free, but every admitted ray has exactly
-one result. A ray that already failed at admission keeps its own status.
-ABORT is never refused, also while STAGING_BUSY is set. An ABORT that arrives
-after the job's status write has been issued does not change its code.
+ABORTED. The job completes with status ABORTED when the results of its
+admitted rays have been written. Which rays finish normally and which are
+aborted is decided by timing, so the order is free, but every admitted ray
+has exactly one result. A ray that already failed at admission keeps its own
+status.
+
+If the job has been posted and not yet fetched (section 3.2), the abort is
+remembered (one entry, which a later ABORT of another such job replaces),
+and the job fails at its lookup (section 3.3) with status ABORTED, or
+DESC_ERROR or EPOCH_RETIRED where those apply (section 4.1), admitting no
+ray. An ABORT naming a completed job, or an index that holds no posted job,
+has no effect. The index must name an entry of the ring (rule C10 of
+section 10). ABORT is never refused, also while STAGING_BUSY is set.
+
+A job's status code is fixed when its status write is queued, which is
+after the response to the job's last result write and before the status
+write's AWVALID. An ABORT that takes effect from the cycle before that
+response (for a job without results, from the cycle before it closes) until
+the AWVALID can give either code, and a later one does not change it.
 
 An ABORT of a job that waits for a future epoch makes it fail with ABORTED,
 admitting no ray. For a stalled job (section 3.3.1) the outcome depends on
@@ -397,7 +427,8 @@ Within the bound of section 3.3.1 a testbench must accept either code.
 
 The statistics counters exist in the full build. In the stripped build they
 read as 0. Each is a 32-bit counter that wraps, cleared by reset and by a
-write to STAT_CLEAR.
+write to STAT_CLEAR. An event within two cycles of a STAT_CLEAR write taking
+effect may be counted on either side of the clear.
 
 The following table gives the counters.
 
@@ -405,7 +436,9 @@ The following table gives the counters.
 Offset Name          Counts
 ====== ============= ======================================================
 0x100  CYCLES        Cycles in which STATUS.IDLE is clear
-0x104  STEPS         Completed ray steps (cone updates)
+0x104  STEPS         Steps completed, counted as each step ends, so that over a
+                     run it is the sum of the step counts of the results
+                     (section 4.4)
 0x108  PASSES        Passes pushed into the pass FIFO, tokens included
 0x10C  TWO_PASS      Steps whose selection needed two passes
 0x110  REPLAYS       Replay pass groups issued
@@ -415,7 +448,7 @@ Offset Name          Counts
 0x120  MISSES        Lookups that missed (primary or merged, brick or indirection)
 0x124  CONFLICTS     Lookups replayed for a bank conflict, a second primary miss,
                      a full MSHR file or a fill write
-0x128  RAYS          Results written
+0x128  RAYS          Result writes, counted as each is queued, before its AWVALID
 0x12C  FILLS         Brick and indirection fills completed
 0x130  ADMITS        Rays admitted
 0x134  COMMIT_WAIT   Cycles from the most recent commit taking its epoch slot
@@ -433,8 +466,9 @@ line but were replayed for a conflict or a fill write.
 -------------
 
 IRQ_STATUS.JOB_DONE is set when a job completes, EPOCH_RETIRED when an epoch
-retires and ERROR when any ERROR_STATUS bit is newly set. ``irq_o`` is high
-while (IRQ_STATUS & IRQ_ENABLE) is not zero. A write of one clears an
+retires and ERROR when an error sets an ERROR_STATUS bit that is 0, or one
+that a write clears in the same cycle. ``irq_o`` is high while
+(IRQ_STATUS & IRQ_ENABLE) is not zero. A write of one clears an
 IRQ_STATUS bit, and an event in the same cycle as the clear sets it again.
 
 4 Memory formats
@@ -647,6 +681,11 @@ step uses t = tmin. Steps of one ray are strictly sequential. Steps of
 different rays are interleaved in an order that is free, and results are
 written in the order in which rays finish, which is free.
 
+A step samples its selected candidates in passes through the four sampler
+lanes, and a step that selects five or more candidates takes two passes.
+The rate in steps per cycle is therefore the pass rate divided by the passes
+per step (section 3.5).
+
 5.3 Exactly-once rules
 ----------------------
 
@@ -660,7 +699,7 @@ The following rules hold under every timing.
   bound or as its sample.
 * Results of a job are all acknowledged before its status word is written,
   and its completion (RING_HEAD and JOB_DONE) follows the status write's
-  response.
+  response (section 3.2).
 
 5.4 Forward progress
 --------------------
@@ -1028,7 +1067,8 @@ truncated as in section 6.4, a float64 model agrees with the unit within
 ========
 
 The following table gives every error and its effect. Each sets its sticky
-bit in ERROR_STATUS, which sets IRQ_STATUS.ERROR.
+bit in ERROR_STATUS. It also sets IRQ_STATUS.ERROR if the bit was 0 or a
+write clears the bit in the same cycle (section 3.6).
 
 === ============== ============================================================
 Bit Name           Cause and effect
@@ -1161,7 +1201,7 @@ Status writes of different jobs                 Ring order, without waiting for 
 Completion table full at a descriptor fetch     The fetch waits for the oldest job to complete
 ABORT of a closed job not yet completed         Its rays in flight finish ABORTED, and the job
                                                 takes ABORTED by the precedence of section 4.1
-                                                unless its status write has been issued
+                                                unless its code has been fixed (section 3.4)
 Two epochs ready to retire in one cycle         Reported one cycle apart, older first
 Slot released behind an older live epoch        The slot can take a new epoch, and the
                                                 retirement is reported after the older one's
@@ -1187,12 +1227,11 @@ replay and the counts of HITS, CONFLICTS, REPLAYS and PASSES.
 ====================
 
 The unit gives a defined outcome to every breach of this specification that
-it can see from its registers and its memory traffic: a refused register
-write (section 3.1), an out-of-range field that is clamped or ignored, a
-failed job (sections 3.3 and 4.1) or a failed ray (section 4.4). The rules
-below cannot be seen by the unit, and software must keep them. A breach of
-C1 to C7 does not stop the unit, but the results and status words that it
-writes are then not specified.
+it checks: a refused register write (section 3.1), an out-of-range field
+that is clamped or ignored, a failed job (sections 3.3 and 4.1) or a failed
+ray (section 4.4). The rules below are not checked by the unit, and software
+must keep them. A breach of C1 to C7 does not stop the unit, but the results
+and status words that it writes are then not specified.
 
 The following table gives the rules that software must keep.
 
@@ -1209,10 +1248,11 @@ C3    The result array and status word of a job in flight do not overlap
       or the result array of another job in flight
 C4    A brick slot is rewritten only after every epoch that can reach it
       has retired, and it is then named in the invalidate list of the next
-      epoch that can reach it (section 3.3)
+      epoch that can reach it, unless ATLAS_BASE is changed after the
+      rewrite (section 3.3)
 C5    An indirection line that a live epoch can read is not changed, and
       a changed line is covered by the indirection range of the next epoch
-      that reads it
+      that reads it, which does not wrap (section 3.3)
 C6    Each instance record meets the box, margin and grid rules of
       section 4.6, so that the box bound and the margin value are lower
       bounds of the true distance
@@ -1222,9 +1262,13 @@ C8    A job that names a future epoch is followed by the COMMITs that
       create it, or by an ABORT, because the unit waits for it without a
       time limit unless it is stalled (section 3.3.1)
 C9    The memory answers every AXI request of the master (section 2.1)
+C10   An ABORT names an entry of the ring (section 3.4)
 ===== =====================================================================
 
 With C1 broken, a RING_TAIL write can make the ring look empty while jobs
 are posted, and the unit then fetches none of them. With C8 broken, the ring
 waits behind the job until software ends it with an ABORT. With C9 broken,
-the jobs that need the missing response never complete.
+the jobs that need the missing response never complete. With C10 broken, the
+ABORT aborts the closed job, if there is one, whose index equals its value
+modulo the ring size. Otherwise it can take the place of the remembered
+ABORT, and it then aborts no job unless RING_SIZE is enlarged.
