@@ -1120,6 +1120,7 @@ Priority turn and its bounds T and W        every top-level test (section 1.6), 
                                             ``dv/unit/bcache`` (turn cases)
 Reservation across an abort with B held     reserve_done
 Commit with every ray slot busy             commit_full
+First ray with the job slot window wrapped  ``dv/unit/rayq`` (commit across the wrap)
 Slot recycling with fills in flight         invalidate_inflight, stress
 =========================================== ================================================
 

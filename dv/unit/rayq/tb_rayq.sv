@@ -1193,6 +1193,91 @@ module tb_rayq;
     directed = 1'b0;
   endtask
 
+  // First-ray offers of the wrap case, seen as the admission stage sees them
+  int wrap_job;
+  int wrap_offer_cycle;
+  int offer_wait;
+  int wrap_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n || wrap_job < 0) begin
+      wrap_offer_cycle = -1;
+    end else if (wrap_offer_cycle < 0 && u_dut.u_jobs.first_valid_o &&
+                 int'(u_dut.u_jobs.first_job_o) == wrap_job) begin
+      wrap_offer_cycle = cycle;
+    end
+  end
+
+  // The oldest job still admitting sits in the last job slot and holds every
+  // general slot, so the job for the next epoch takes job slot 0 and the
+  // first-ray window wraps round the job slots. Its ray 0 must still be
+  // offered and admitted into the reserved slot within the bound.
+  task automatic commit_across_wrap();
+    int old_post;
+    int new_post;
+    int old_job;
+    int timeout;
+    directed = 1'b1;
+
+    // Zero-ray jobs bring the next job slot round to the last one
+    while (posted % int'(CFG.jobs) != int'(CFG.jobs) - 1) post_now(current_seq, 0);
+    for (timeout = 0; timeout < 2000 && completed < posted; timeout++) @(posedge clk);
+    if (completed != posted) fail("jobs ahead of the wrap case did not complete");
+
+    hold_frees = 1'b1;
+    old_post   = posted;
+    old_job    = posted % int'(CFG.jobs);
+    post_now(current_seq, GENERAL + 200);
+    for (timeout = 0; timeout < 20000 && busy_general < GENERAL; timeout++) @(posedge clk);
+    if (busy_general < GENERAL) fail("general slots did not fill in the wrap case");
+
+    new_post = posted;
+    wrap_job = posted % int'(CFG.jobs);
+    post_now(current_seq + 8'd1, 6);
+    wait_cycles(200);
+    if (jobs[new_post].started) fail("job for a future epoch started before its commit");
+    if (int'(u_dut.u_jobs.admit_job) != old_job || int'(u_dut.u_jobs.bind_job) != wrap_job) begin
+      fail($sformatf(
+           "wrap case has admission at job slot %0d and binding at %0d, expected %0d and %0d",
+           u_dut.u_jobs.admit_job,
+           u_dut.u_jobs.bind_job,
+           old_job,
+           wrap_job
+           ));
+    end
+
+    want_commit = 1'b1;
+    @(posedge clk);
+    while (want_commit) @(posedge clk);
+    for (timeout = 0; timeout < 200 && jobs[new_post].admitted == 0; timeout++) @(posedge clk);
+    wrap_wait  = cycle - request_cycle;
+    offer_wait = wrap_offer_cycle < 0 ? -1 : wrap_offer_cycle - request_cycle;
+    if (wrap_offer_cycle < 0) begin
+      fail("first ray of the job past the wrap not offered for the reserved slot");
+    end else if (offer_wait > FIRST_RAY_BOUND) begin
+      fail($sformatf(
+           "first ray of the job past the wrap offered %0d cycles after the token request",
+           offer_wait
+           ));
+    end
+    if (jobs[new_post].admitted == 0) begin
+      fail("first ray of the job past the wrap not admitted");
+    end else if (wrap_wait > FIRST_RAY_BOUND) begin
+      fail($sformatf(
+           "first ray of the job past the wrap admitted %0d cycles after the token request",
+           wrap_wait
+           ));
+    end
+    if (jobs[old_post].closed) fail("old job finished admission before the wrap case");
+    if (busy_general != GENERAL) fail("a general slot was freed during the wrap case");
+    if (jobs[new_post].admitted > 1) fail("job past the wrap admitted more than its first ray");
+
+    wrap_job   = -1;
+    hold_frees = 1'b0;
+    directed   = 1'b0;
+    for (timeout = 0; timeout < 40000 && completed < posted; timeout++) @(posedge clk);
+  endtask
+
   int lookups;
 
   always @(posedge clk) begin
@@ -1236,6 +1321,9 @@ module tb_rayq;
     stalled_jobs   = 0;
     stall_post     = -1;
     stall_wait     = 0;
+    wrap_job       = -1;
+    offer_wait     = 0;
+    wrap_wait      = 0;
     for (int e = 0; e < MAX_EPOCHS; e++) begin
       epochs[e] = '{
           live: 1'b0,
@@ -1353,6 +1441,11 @@ module tb_rayq;
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
+    commit_across_wrap();
+    for (int wait_cycles = 0; wait_cycles < 400 && !(idle && !tokens_busy); wait_cycles++) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
 
     if (completed != posted) fail($sformatf("%0d of %0d jobs completed", completed, posted));
     if (!idle) begin
@@ -1382,6 +1475,8 @@ module tb_rayq;
              retirements, post_aborts + flight_aborts + done_aborts, spurious_wakes);
     $display("first rays %0d, first ray after a commit %0d cycles, after a bind %0d cycles",
              first_rays, first_wait_commit, first_wait_bound);
+    $display("first ray past the job slot wrap offered %0d and admitted %0d cycles after a commit",
+             offer_wait, wrap_wait);
     $display("jobs in flight at most %0d", most_in_flight);
     if (most_in_flight <= CFG.jobs) begin
       fail($sformatf("never more than %0d jobs in flight", most_in_flight));
