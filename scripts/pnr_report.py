@@ -13,10 +13,22 @@ PLATFORM = "asap7"
 VARIANT = "pnr"
 CORNERS = ("WC", "BC")
 
-INTEGERS = ("cells", "macros", "ports_without_delay", "unrouted_nets", "drc_violations")
+RESETS = tuple(f"reset_pins_{corner}" for corner in CORNERS)
+INTEGERS = (
+    "cells",
+    "macros",
+    "ports_without_delay",
+    "unrouted_nets",
+    "drc_violations",
+    "reset_flops",
+) + RESETS
+CHECKS = ("setup", "hold", "recovery", "removal")
 FIGURES = ("area_um2",) + tuple(
-    f"{check}_ps_{corner}" for corner in CORNERS for check in ("setup", "hold")
+    f"{check}_ps_{corner}" for corner in CORNERS for check in CHECKS
 )
+
+# A module without reset flops has no recovery or removal path to give
+RELEASE = tuple(f"{check}_ps_{corner}" for corner in CORNERS for check in CHECKS[2:])
 
 # Flow steps that every routed layout has a timed log of
 STEPS = (
@@ -68,6 +80,8 @@ def parse_summary(path, errors):
                 errors.append(f"{path}: {key} is negative ({value})")
                 continue
             values[key] = number
+        elif key in RELEASE and value == "none":
+            values[key] = None
         elif key in FIGURES:
             try:
                 number = float(value)
@@ -133,13 +147,25 @@ def check(values, errors, design, nickname):
     if values.get("cells") == 0:
         errors.append(f"{design}: the layout holds no cells")
     for corner in CORNERS:
-        for kind in ("setup", "hold"):
+        for kind in CHECKS:
             slack = values.get(f"{kind}_ps_{corner}")
             if slack is not None and slack < 0:
                 errors.append(f"{design}: {kind} slack {slack} ps at {corner}")
+    flops = values.get("reset_flops", 0)
+    if flops > 0:
+        for key in RELEASE:
+            if key in values and values[key] is None:
+                errors.append(f"{design}: {key} has no path, with {flops} reset flops")
+        for key in RESETS:
+            if values.get(key) == 0:
+                errors.append(f"{design}: {key} is 0, with {flops} reset flops")
     for key in ("ports_without_delay", "unrouted_nets", "drc_violations"):
         if values.get(key, 0) > 0:
             errors.append(f"{design}: {values[key]} {key.replace('_', ' ')}")
+
+
+def slack_column(slack):
+    return f"{'-':>9}" if slack is None else f"{slack:>9.1f}"
 
 
 def main():
@@ -152,7 +178,9 @@ def main():
     errors = []
     header = (
         f"{'module':<20} {'unit':<12} {'cells':>7} {'area_um2':>10} {'macros':>6} "
-        + " ".join(f"{k + '_' + c:>9}" for c in CORNERS for k in ("setup", "hold"))
+        + " ".join(f"{k[:5] + '_' + c:>9}" for c in CORNERS for k in CHECKS)
+        + " "
+        + " ".join(f"{'resets_' + c:>9}" for c in CORNERS)
         + f" {'unrouted':>8} {'drc':>5} {'wall_min':>8} {'peak_gb':>7}"
     )
     rows = [header]
@@ -180,9 +208,9 @@ def main():
         rows.append(
             f"{design:<20} {unit:<12} {values['cells']:>7} {values['area_um2']:>10.1f} "
             f"{values['macros']:>6} "
-            + " ".join(
-                f"{values[f'{k}_ps_{c}']:>9.1f}" for c in CORNERS for k in ("setup", "hold")
-            )
+            + " ".join(slack_column(values[f"{k}_ps_{c}"]) for c in CORNERS for k in CHECKS)
+            + " "
+            + " ".join(f"{values[key]:>9}" for key in RESETS)
             + f" {values['unrouted_nets']:>8} {values['drc_violations']:>5}"
             f" {seconds / 60:>8.1f} {peak_kb / 1048576:>7.1f}"
         )

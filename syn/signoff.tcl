@@ -7,6 +7,9 @@ load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
+# The reset net is buffered by now, so recovery and removal are timed
+set sta_recovery_removal_checks_enabled 1
+
 set report  $::env(REPORTS_DIR)/signoff.rpt
 set summary $::env(REPORTS_DIR)/signoff.txt
 set block   [ord::get_db_block]
@@ -68,6 +71,67 @@ foreach corner $::env(CORNERS) {
       lappend errors "$check slack $slack ps at $corner"
     }
   }
+}
+
+# ============================================================================
+# Reset release per corner
+# ============================================================================
+
+# OpenSTA times the reset release as recovery (max) and removal (min) checks
+# at the asynchronous pins of the flops, in the path group asynchronous. A
+# set or reset pin held by a tie cell carries no check, so every flop is
+# counted once and must have at least one pin timed.
+set reset_flops [dict create]
+foreach pin [all_registers -async_pins] {
+  dict set reset_flops [get_full_name [$pin instance]] 1
+}
+puts $out [format "%-22s %d" reset_flops [dict size $reset_flops]]
+
+set async_group [sta::is_path_group_name asynchronous]
+set path_limit [expr {[sta::endpoint_count] + 1}]
+foreach corner $::env(CORNERS) {
+  set pins {}
+  foreach {check min_max} {recovery max removal min} {
+    set ends {}
+    if { $async_group } {
+      foreach end [find_timing_paths -path_group asynchronous -path_delay $min_max \
+        -corner $corner -sort_by_slack -endpoint_path_count 1 -group_path_count $path_limit] {
+        if { [$end check_role] == $check } {
+          lappend ends $end
+        }
+      }
+    }
+    if { [llength $ends] == 0 } {
+      if { [dict size $reset_flops] > 0 } {
+        lappend errors "no $check path at $corner"
+      }
+      puts $out [format "%-22s %s" "${check}_ps_$corner" none]
+      continue
+    }
+
+    set timed [dict create]
+    foreach end $ends {
+      dict set timed [get_full_name [[$end pin] instance]] 1
+      lappend pins [get_full_name [$end pin]]
+    }
+    set untimed {}
+    foreach flop [dict keys $reset_flops] {
+      if { ![dict exists $timed $flop] } {
+        lappend untimed $flop
+      }
+    }
+    if { [llength $untimed] > 0 } {
+      lappend errors "[llength $untimed] flops have no $check check at $corner,\
+        first [lindex $untimed 0]"
+    }
+
+    set slack [figure "$corner $check slack" [expr {[[lindex $ends 0] slack] * 1e12}]]
+    puts $out [format "%-22s %.1f" "${check}_ps_$corner" $slack]
+    if { $slack < 0 } {
+      lappend errors "$check slack $slack ps at $corner"
+    }
+  }
+  puts $out [format "%-22s %d" "reset_pins_$corner" [llength [lsort -unique $pins]]]
 }
 
 # ============================================================================

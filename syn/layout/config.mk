@@ -12,25 +12,70 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
 # one module keep apart.
 UNIT ?=
 
-CHF_MODULE_chf_box_fifo       = chf_box_pass_fifo
-CHF_PARAMS_chf_box_fifo       = DEPTH 32 SECOND_FLOOR 1
-CHF_MODULE_chf_box_tables     = chf_epoch_tables
-CHF_PARAMS_chf_box_tables     = PORTS 8 LATENCY 2
-CHF_MODULE_chf_box_floor      = chf_min2_tree
-CHF_PARAMS_chf_box_floor      = N 8 WIDTH 32 SECOND 1
-CHF_MODULE_chf_cone_sqrt      = chf_sqrt
-CHF_PARAMS_chf_cone_sqrt      = ARG_W 62 LATENCY 22
-CHF_MODULE_chf_cone_recip     = chf_recip
-CHF_PARAMS_chf_cone_recip     = NUM_W 55 DEN_W 32 QUO_W 17 LATENCY 16 NUMERATOR_LATENCY 7 NUM_ZEROS 255
-CHF_MODULE_chf_cone_seed      = chf_recip_seed
-CHF_PARAMS_chf_cone_seed      = DEN_W 32 LATENCY 9 LOW_ZEROS 1
-CHF_MODULE_chf_cone_quotient  = chf_recip_quotient
-CHF_PARAMS_chf_cone_quotient  = NUM_W 62 DEN_W 32 QUO_W 31 LATENCY 7 NUM_ZEROS 2 DEN_ZEROS 1
+CHF_MODULE_chf_box_fifo      = chf_box_pass_fifo
+CHF_MODULE_chf_box_tables    = chf_epoch_tables
+CHF_MODULE_chf_box_floor     = chf_min2_tree
+CHF_MODULE_chf_cone_sqrt     = chf_sqrt
+CHF_MODULE_chf_cone_recip    = chf_recip
+CHF_MODULE_chf_cone_seed     = chf_recip_seed
+CHF_MODULE_chf_cone_quotient = chf_recip_quotient
 
-export DESIGN_NAME        = $(or $(CHF_MODULE_$(UNIT)),$(UNIT),chf_top)
-export DESIGN_NICKNAME    = $(or $(UNIT),chf_top)_layout
-export VERILOG_TOP_PARAMS = $(CHF_PARAMS_$(UNIT))
-export FLOW_VARIANT       = pnr
+export DESIGN_NAME     = $(or $(CHF_MODULE_$(UNIT)),$(UNIT),chf_top)
+export DESIGN_NICKNAME = $(or $(UNIT),chf_top)_layout
+export FLOW_VARIANT    = pnr
+
+# ============================================================================
+# Parameters
+# ============================================================================
+
+# Instances below chf_top of the layout build
+CHF_INSTANCE_chf_regs           = u_regs
+CHF_INSTANCE_chf_mem            = u_mem
+CHF_INSTANCE_chf_result         = u_result
+CHF_INSTANCE_chf_epoch          = u_epoch
+CHF_INSTANCE_chf_fold           = u_fold
+CHF_INSTANCE_chf_rayq_admit     = u_rayq.u_admit
+CHF_INSTANCE_chf_rayq_jobs      = u_rayq.u_jobs
+CHF_INSTANCE_chf_rayq_sched     = u_rayq.u_sched
+CHF_INSTANCE_chf_rayq_prefetch  = u_rayq.u_prefetch
+CHF_INSTANCE_chf_trilin_lane    = u_trilin.g_lane[0].u_lane
+CHF_INSTANCE_chf_box_lane       = u_box.g_lane[0].u_lane
+CHF_INSTANCE_chf_box_floor      = u_box.u_floor_tree
+CHF_INSTANCE_chf_box_fifo       = u_box.u_pass_fifo
+CHF_INSTANCE_chf_box_tables     = u_box.u_tables
+CHF_INSTANCE_chf_xform_lane     = u_xform.g_lane[0].u_lane
+CHF_INSTANCE_chf_cone_seed      = u_cone.u_next_seed
+CHF_INSTANCE_chf_cone_quotient  = u_cone.u_y_quotient
+CHF_INSTANCE_chf_cone_recip     = u_cone.u_aperture_recip
+CHF_INSTANCE_chf_cone_sqrt      = u_cone.u_sqrt
+CHF_INSTANCE_chf_bcache_outcome = u_bcache.u_outcome
+CHF_INSTANCE_chf_bcache_fill    = u_bcache.u_fill
+CHF_INSTANCE_chf_bcache_waiters = u_bcache.u_waiters
+CHF_INSTANCE_chf_bcache_mshr    = u_bcache.u_mshr
+CHF_INSTANCE_chf_bcache_ind     = u_bcache.u_ind
+CHF_INSTANCE_chf_bcache_brick   = u_bcache.u_brick
+
+# A module with an instance above takes its integer parameters from that
+# instance. A flow top cannot take a type parameter or a value of a package
+# type, so the script stops where one of these differs from the module
+# default, as the view type of the chf_xform tables does. A module without
+# an instance keeps its own defaults. The result is kept in the run folder
+# because every flow step reads this file again.
+CHF_INSTANCE     = $(CHF_INSTANCE_$(UNIT))
+CHF_PARAMS_CACHE = $(WORK_HOME)/objects/$(PLATFORM)/$(DESIGN_NICKNAME)/$(FLOW_VARIANT)/layout_params.txt
+
+ifneq ($(CHF_INSTANCE),)
+ifeq ($(origin VERILOG_TOP_PARAMS),command line)
+$(error $(UNIT): VERILOG_TOP_PARAMS is taken from chf_top.$(CHF_INSTANCE), not from the command line)
+endif
+export VERILOG_TOP_PARAMS := $(shell $(CHF_ROOT)/scripts/layout_params.py \
+                               --cache $(CHF_PARAMS_CACHE) '$(CHF_INSTANCE)' $(DESIGN_NAME))
+ifneq ($(.SHELLSTATUS),0)
+$(error $(UNIT): the parameters of $(DESIGN_NAME) at chf_top.$(CHF_INSTANCE) cannot be read)
+endif
+else ifneq ($(CHF_MODULE_$(UNIT)),)
+$(error $(UNIT): a layout name of its own needs the instance that it is taken from)
+endif
 
 # ============================================================================
 # Corners
