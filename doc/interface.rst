@@ -141,9 +141,10 @@ Offset   Name              Access Reset      Content
 ======== ================= ====== ========== =============================================
 
 STATUS.IDLE is set while no fetched job (section 3.2) is still to complete,
-no ray or copy token is in the pipeline, and no read or write of the master
-is outstanding, fills for aborted rays included. Jobs posted and not fetched
-do not clear it.
+no ray or copy token is in the pipeline, no MSHR of the brick cache is in
+use, and no read or write of the master is outstanding, fills for aborted
+rays included. Jobs posted and not fetched, and a COMMIT held pending, do
+not clear it.
 
 The staging bank is the group of registers from K to INSTANCE, apart from the
 statistics. Its content becomes an epoch at COMMIT.
@@ -166,7 +167,13 @@ ATLAS_BASE                   STATUS.IDLE is clear
 Staging registers and COMMIT STATUS.STAGING_BUSY is set (section 3.3)
 ============================ ==========================================================
 
-A write that changes ATLAS_BASE removes every cached brick.
+A write that changes bits 31:9 of ATLAS_BASE removes every cached brick,
+error lines included (section 8), and keeps the indirection lines. Because
+the write is taken only while STATUS.IDLE is set, no brick lookup or fill is
+in flight at it. The change takes the place of invalidating every slot and
+needs no retirement and no invalidate list. Every ray admitted after the
+write reads its bricks at the new base, whatever its epoch, and the unit
+reads nothing at the old base after the write's response.
 
 3.2 Job ring
 ------------
@@ -282,10 +289,10 @@ while an older epoch is still live retires after that older epoch, even if
 its slot has taken a new epoch meanwhile. At each retirement EPOCH_RETIRED
 is updated and IRQ_STATUS.EPOCH_RETIRED is set.
 
-Software may rewrite a brick slot of the atlas once every epoch that can
-reach it has retired, and must then name the slot in the invalidate list of
-the next epoch that can reach it, unless ATLAS_BASE is changed after the
-rewrite (section 3.1). The invalidate list (up to 16 atlas slots) and the
+Software may rewrite a brick slot at the present ATLAS_BASE once every
+epoch that can reach it has retired, and must then name the slot in the
+invalidate list of the next epoch that can reach it. A change of ATLAS_BASE
+removes every cached brick instead (section 3.1, rule C4). The invalidate list (up to 16 atlas slots) and the
 indirection range (IND_INVAL_BASE, IND_INVAL_LINES lines) of an epoch are
 applied to the brick cache before any ray of that epoch is issued. A range
 that reaches the top of the address space ends there and does not wrap to
@@ -1082,9 +1089,11 @@ Bit Name           Cause and effect
 3   BRICK_READ     Brick fill answered an error on any beat. The line is kept
                    as an error line, and every ray whose step samples it
                    finishes with MEM_ERROR at the end of that step. The line
-                   stays until it is evicted or invalidated
+                   stays until it is evicted or invalidated, or until
+                   ATLAS_BASE changes (section 3.1)
 4   IND_READ       Indirection fill answered an error. Handled as bit 3 for
-                   every ray that needs an entry of that line
+                   every ray that needs an entry of that line, except that
+                   an ATLAS_BASE write keeps the line
 5   RESULT_WRITE   A result write answered an error. The job completes with
                    WRITE_ERROR
 6   STATUS_WRITE   A status write answered an error. The job still completes
@@ -1155,6 +1164,10 @@ Wake-up for a slot that was freed               Ignored; the next ray in the slo
 Invalidate against a fill in flight             The fill is discarded and its waiters replay;
                                                 they read memory again
 Fill of a line whose rays all left              The line is installed normally
+ATLAS_BASE write after a COMMIT that took its   Refused with SLVERR until the epoch's copy
+slot                                            tokens have left the pipeline (section 3.1)
+ATLAS_BASE write while a COMMIT is held         Taken. The held epoch's invalidate list is
+pending                                         applied when its COMMIT takes a slot
 Primary miss with every way of its set held by  The ray parks until a way is given back (a
 live MSHRs or filled lines not yet looked up    poison, or a filled MSHR freed), which wakes
                                                 every such ray. A way given back in the set
@@ -1246,10 +1259,12 @@ C2    A descriptor, and the ray records and candidate lists of its job,
 C3    The result array and status word of a job in flight do not overlap
       the ring, any ray or list array, indirection table or brick in use,
       or the result array of another job in flight
-C4    A brick slot is rewritten only after every epoch that can reach it
-      has retired, and it is then named in the invalidate list of the next
-      epoch that can reach it, unless ATLAS_BASE is changed after the
-      rewrite (section 3.3)
+C4    A brick slot at the present ATLAS_BASE is rewritten only after every
+      epoch that can reach it has retired, and it is then named in the
+      invalidate list of the next epoch that can reach it (section 3.3).
+      Neither is needed when the slot is rewritten while STATUS.IDLE is
+      set and a write that changes ATLAS_BASE is taken before the next job
+      is fetched (section 3.1)
 C5    An indirection line that a live epoch can read is not changed, and
       a changed line is covered by the indirection range of the next epoch
       that reads it, which does not wrap (section 3.3)

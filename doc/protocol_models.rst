@@ -225,6 +225,9 @@ The message model leaves out the following:
   caches, and the starved flag that the loser of it sets, are not stepped.
 - Epochs. Any slot can be invalidated at any time, which is stronger than
   recycling a slot only after its last epoch retires.
+- The removal of every brick line at a change of ATLAS_BASE. The register
+  takes the write only while no MSHR is in use and no lookup is in flight,
+  so the removal never meets a message of the protocol.
 - More than one job, and records that outlast an error finish, because with
   one lane a group cannot both take a record and meet an error line.
 - The order of the two round-robin pointers, which the model replaces by
