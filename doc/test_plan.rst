@@ -255,7 +255,10 @@ Plusarg                   Effect
 ``+bp``                   Random test with write holds on top of random back-pressure
 ``+rays=<n>``             Ray count of ``perf`` and ``commit_perf``
 ``+small_jobs=<n>``       Small jobs of the ``commit_many_jobs`` tests, 16 by default
-``+older_jobs=<n>``       Older jobs ahead of the new epoch's job there, 3 by default
+``+older_jobs=<n>``       Older jobs ahead of the new epoch's job there, 3 by default, and
+                          in ``commit_window_wrap``, where the seed sets it
+``+unclosed_jobs=<n>``    Older jobs of ``commit_window_wrap`` not closed at the COMMIT,
+                          1 to 3
 ``+job_rays=<n>``         First n rays of each job of the overlap tests
 ``+short``                Short windows for the performance tests in the regression
 ``+scene=<path>``         Scene case for test ``scene``
@@ -394,6 +397,16 @@ commit_many_jobs_abort The same with an ABORT of the small job with the most ray
                        written just before or just after the COMMIT by the seed. The job
                        must end ABORTED with some of its rays ABORTED, and its completion
                        must still wait for every older job
+commit_window_wrap     Older jobs of epoch 1 and a 20-ray job of epoch 2 behind them. Closed
+                       jobs hold 27/32 of the general slots, one job admits the rest with
+                       32 rays left over and up to two jobs wait behind it. The seed sets 1
+                       to 16 older jobs with one to three not closed, and the seeds of
+                       ``tests.list`` put the new job in a lower job slot than the oldest
+                       unclosed job. The COMMIT follows once every general slot is busy
+                       and the new job's descriptor, first ray record and list have been
+                       read, with every older job still open. Its first ray must be
+                       admitted within 16 cycles of the COMMIT response, and COMMIT_WAIT
+                       must agree
 ====================== =======================================================================
 
 In the two ``commit_many_jobs`` tests the stimulus is checked at the COMMIT.

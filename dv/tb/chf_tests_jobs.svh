@@ -1,5 +1,5 @@
 // ============================================================================
-// chf_tests_jobs.svh : commits behind many small admitted jobs
+// chf_tests_jobs.svh : commits behind many admitted jobs
 // ============================================================================
 
 class chf_many_jobs_test extends chf_perf_test;
@@ -249,9 +249,253 @@ class chf_many_jobs_test extends chf_perf_test;
   endtask
 endclass
 
+// ============================================================================
+// First ray of a new epoch with the older jobs round the job slots
+// ============================================================================
+
+class chf_commit_wrap_test extends chf_many_jobs_test;
+  localparam int WAITING_RAYS = 8;
+  localparam int FRESH_RAYS = 20;
+  localparam int CASES = 12;
+
+  int unclosed_count;
+
+  function new(string name);
+    int older;
+    super.new(name);
+    budget = 300000;
+    pick_case(older, unclosed_count);
+    if (!$value$plusargs("older_jobs=%d", older_count)) older_count = older;
+    void'($value$plusargs("unclosed_jobs=%d", unclosed_count));
+  endfunction
+
+  // Every case but those of 1 to 3 and 5 to 7 older jobs has the count
+  // modulo four below the unclosed count. The new job then sits in a job slot
+  // below that of the oldest unclosed job, where the first-ray window must
+  // wrap round the four slots.
+  function void pick_case(output int older, output int unclosed);
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    unclosed = 1;
+    case ((seed - 1) % CASES)
+      0:  older = 4;
+      1:  older = 8;
+      2:  older = 12;
+      3:  older = 16;
+      4: begin
+        older    = 9;
+        unclosed = 2;
+      end
+      5:  older = 1;
+      6:  older = 2;
+      7:  older = 3;
+      8:  older = 5;
+      9:  older = 6;
+      10: older = 7;
+      default: begin
+        older    = 6;
+        unclosed = 3;
+      end
+    endcase
+  endfunction
+
+  // Older jobs not yet closed, from the admissions in ring order
+  function int unclosed_jobs(longint admitted, output int oldest);
+    longint ends;
+    int     count;
+    ends   = 0;
+    count  = 0;
+    oldest = -1;
+    foreach (older_jobs[j]) begin
+      ends += longint'(older_jobs[j].count);
+      if (ends > admitted) begin
+        count++;
+        if (oldest < 0) oldest = older_jobs[j].ring_index;
+      end
+    end
+    return count;
+  endfunction
+
+  function int open_older_jobs();
+    int count;
+    count = 0;
+    foreach (older_jobs[j]) if (!older_jobs[j].status_seen) count++;
+    return count;
+  endfunction
+
+  virtual task run();
+    longint        limit;
+    longint        admitted;
+    longint        accept_cycle;
+    longint        response_cycle;
+    longint        latency;
+    bit     [31:0] wait_count;
+    int            slots;
+    int            epoch_slots;
+    int            open_limit;
+    int            closed;
+    int            closed_rays;
+    int            admitting_rays;
+    int            unclosed_seen;
+    int            open_seen;
+    int            oldest;
+    bit            accepted;
+    bit            fetched;
+    bit            read_ahead;
+    real           in_flight;
+    chf_occupancy  occupancy;
+
+    perf_scene();
+    env.configure_ring(32'h0001_0000, 6);
+    slots       = int'(env.config_word[8:0]);
+    epoch_slots = int'(env.config_word[24:22]);
+
+    // CONFIG does not give the completion table, so the limit on open jobs
+    // comes from the build's configuration
+    open_limit = int'(chf_pkg::CHF_CFG.completions) - 1;
+    if (unclosed_count < 1 || unclosed_count > 3 || unclosed_count > older_count)
+      tb_error($sformatf("%0d unclosed of %0d older jobs is outside the case", unclosed_count,
+                         older_count));
+    if (older_count > open_limit) begin
+      int wrapped;
+      wrapped = open_limit;
+      while (wrapped % 4 >= unclosed_count) wrapped--;
+      tb_info($sformatf("%0d older jobs exceed the %0d open jobs of this build, %0d are posted",
+                        older_count, open_limit, wrapped));
+      older_count = wrapped;
+    end
+
+    // Closed jobs fill most of the general slots and the admitting job the
+    // rest, with 32 rays left over once every slot is busy
+    closed         = older_count - unclosed_count;
+    closed_rays    = (closed > 0) ? slots * 27 / 32 : 0;
+    admitting_rays = slots - closed_rays + 32;
+    for (int j = 0; j < closed; j++)
+      older_jobs.push_back(perf_job(closed_rays / closed + ((j < closed_rays % closed) ? 1 : 0)));
+    older_jobs.push_back(perf_job(admitting_rays));
+    for (int j = 1; j < unclosed_count; j++) older_jobs.push_back(perf_job(WAITING_RAYS));
+    fresh = perf_job(FRESH_RAYS, 1);
+    tb_info($sformatf(
+            "%0d older jobs, %0d closed of %0d rays in all, one admitting %0d rays, %0d waiting",
+            older_count,
+            closed,
+            closed_rays,
+            admitting_rays,
+            unclosed_count - 1
+            ));
+
+    env.axi.log_reads = 1;
+    foreach (older_jobs[j]) env.post(older_jobs[j]);
+    env.post(fresh);
+    env.advance_tail();
+    env.enable(1);
+
+    // Every general slot busy and the new job read ahead
+    limit = now_cycle + ADMIT_LIMIT;
+    while (now_cycle < limit &&
+           !(chf_probe_log::occupied >= slots && commit_ready(longint'(closed_rays) + 1)))
+      env.wait_cycles(2);
+    tb_metric("commit_slots_occupied", real'(chf_probe_log::occupied));
+    require(chf_probe_log::occupied >= slots, "every general ray slot busy at the commit");
+    if (env.stats) begin
+      occupancy = new(env);
+      occupancy.read_in_flight(in_flight);
+      tb_metric("commit_rays_in_flight", in_flight);
+      require(in_flight >= real'(slots - epoch_slots - 1),
+              "every general ray slot busy by the counters at the commit");
+    end
+    fetched = read_before(env.ring.entry_address(fresh.ring_index), now_cycle);
+    read_ahead = read_before(fresh.ray_address(0), now_cycle) &&
+        read_before(fresh.list_address(0), now_cycle);
+    require(env.slot_free(), "a free epoch slot for the COMMIT");
+
+    env.reg_write_ok(REG_K, 32'd1100);
+    chf_probe_log::arm_commit();
+    env.commit(accepted);
+    accept_cycle   = env.axil.accept_cycle;
+    response_cycle = env.axil.last_cycle;
+    if (!accepted) tb_error("COMMIT refused");
+
+    // Older jobs at the COMMIT response
+    admitted = chf_probe_log::admits;
+    if (chf_probe_log::first_admit_cycle >= 0) admitted--;
+    unclosed_seen = unclosed_jobs(admitted, oldest);
+    open_seen     = open_older_jobs();
+    tb_info($sformatf(
+            "COMMIT response at %0d: %0d older jobs, %0d not closed (oldest at ring index %0d), %0d not completed, new job at ring index %0d",
+            response_cycle,
+            older_count,
+            unclosed_seen,
+            oldest,
+            open_seen,
+            fresh.ring_index
+            ));
+    require(unclosed_seen == unclosed_count,
+            $sformatf("%0d unclosed older jobs at the commit", unclosed_count));
+    require(open_seen == older_count, "every older job still open at the commit");
+
+    limit = now_cycle + ADMIT_LIMIT;
+    while (chf_probe_log::first_admit_cycle < 0 && now_cycle < limit) env.wait_cycles(4);
+    latency = (chf_probe_log::first_admit_cycle < 0) ? ADMIT_LIMIT :
+        chf_probe_log::first_admit_cycle - response_cycle;
+    if (env.stats) env.reg_read_value(REG_STAT + 32'(4 * chf_pkg::STAT_COMMIT_WAIT), wait_count);
+    if (!fetched) tb_error("the new epoch's job was not fetched before the commit");
+    else if (!read_ahead)
+      tb_error(
+          "the first ray record and list of the new epoch's job were not read before the commit");
+
+    // First ray within 16 cycles of the COMMIT response
+    tb_metric("commit_latency", real'(latency));
+    tb_target("commit_latency", real'(latency), 16.0, 0);
+    if (latency > 16)
+      tb_error($sformatf(
+               "first ray of %s admitted %0d cycles after the COMMIT response at %0d, against at most 16, with %0d older jobs of which %0d not closed (oldest at ring index %0d)",
+               fresh.name(),
+               latency,
+               response_cycle,
+               older_count,
+               unclosed_seen,
+               oldest
+               ));
+
+    // COMMIT_WAIT counts from the take at the write's acceptance
+    if (env.stats) begin
+      int slack;
+      slack = int'(response_cycle - accept_cycle);
+      tb_metric("commit_wait", real'(wait_count));
+      if (int'(wait_count) > 16 + slack)
+        tb_error($sformatf(
+                 "COMMIT_WAIT %0d with the response %0d cycles after the acceptance, against at most %0d",
+                 wait_count,
+                 slack,
+                 16 + slack
+                 ));
+      if (chf_probe_log::first_admit_cycle >= 0 && chf_probe_log::token_cycle >= 0) begin
+        longint from_slot;
+        from_slot = chf_probe_log::first_admit_cycle - chf_probe_log::token_cycle;
+        if (longint'(wait_count) > from_slot + 4 || longint'(wait_count) + 4 < from_slot)
+          tb_error($sformatf(
+                   "COMMIT_WAIT %0d against %0d cycles from slot to admission", wait_count,
+                   from_slot));
+      end
+    end
+
+    env.wait_done();
+    env.axi.log_reads = 0;
+    check_status_order();
+  endtask
+endclass
+
 function automatic chf_test create_many_jobs_test(string name);
-  chf_many_jobs_test test;
-  if (!(name inside {"commit_many_jobs", "commit_many_jobs_abort"})) return null;
-  test = new(name);
-  return test;
+  if (name inside {"commit_many_jobs", "commit_many_jobs_abort"}) begin
+    chf_many_jobs_test test;
+    test = new(name);
+    return test;
+  end
+  if (name == "commit_window_wrap") begin
+    chf_commit_wrap_test test;
+    test = new(name);
+    return test;
+  end
+  return null;
 endfunction
