@@ -454,6 +454,14 @@ four_miss         Four overlapping instances of four assets, so that one pass mi
 reads_full        Brick and indirection fills held until all 16 MSHRs are in use, then
                   the ray and list reads of three more jobs held, so that exactly 32
                   reads are outstanding
+atlas_move        Eight bricks on atlas slots 300 to 349 behind one instance, sampled by
+                  30 one-step rays at ATLAS_BASE 0x80000000. With STATUS.IDLE set the base
+                  moves to 0x90000000, where the same slots hold the bricks raised by 0.35
+                  grid units, and the next epoch keeps the instances and table with no
+                  invalidation. Every result must come from the new bricks, which give
+                  every ray another visibility, and every brick read must lie at the new
+                  base, including that of a ninth slot first sampled after the move. A
+                  write of the value already held follows, with a third job
 perf              Step rate at the target conditions (section 5)
 commit_perf       Commit latency and throughput around a commit (section 5)
 overlap_perf      Step rate on the baked case ``overlap.scene`` in a steady window, with
