@@ -926,6 +926,11 @@ module chf_bcache
       served[REQ_BRICK] && carry_bank.side.group_first && served_pinned[REQ_BRICK] &&
           brick_first_lookup && brick_decided);
 
+  // Atlas base written only while idle
+  a_atlas_flush_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_brick.atlas_flush_q |-> idle_o)
+  else $error("chf_bcache brick lines dropped beside a fill or a pinned line");
+
   a_wake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({wake_valid_o, idle_o}))
   else $error("chf_bcache wake-up or idle unknown");

@@ -103,6 +103,29 @@ module chf_bcache_brick
   end
 
   // ==========================================================================
+  // Atlas base
+  // ==========================================================================
+
+  // Every brick line is dropped in the cycle after the atlas base changes,
+  // because each brick moves with the base. The register takes a base write
+  // only while the unit is idle, with no fill in flight and no line pinned.
+  logic [ADDR_W-1:BRICK_OFFSET_W] atlas_base_q;
+  logic                           atlas_moved;
+  logic                           atlas_flush_q;
+
+  assign atlas_moved = atlas_base_i[ADDR_W-1:BRICK_OFFSET_W] != atlas_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atlas_base_q  <= '0;
+      atlas_flush_q <= 1'b0;
+    end else begin
+      atlas_base_q  <= atlas_base_i[ADDR_W-1:BRICK_OFFSET_W];
+      atlas_flush_q <= atlas_moved;
+    end
+  end
+
+  // ==========================================================================
   // Lookup stage
   // ==========================================================================
 
@@ -202,6 +225,7 @@ module chf_bcache_brick
       .range_i        (1'b0),
       .range_low_i    ('0),
       .range_high_i   ('0),
+      .flush_i        (atlas_flush_q),
       .tag_valid_o    (tag_valid_o),
       .tag_key_o      (tag_key_o)
   );
@@ -353,6 +377,11 @@ module chf_bcache_brick
   a_token_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(inval_apply_o && need_brick != '0))
   else $error("chf_bcache_brick token shares the lookup stage with lanes");
+
+  a_atlas_move_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (atlas_moved || atlas_flush_q) |-> need_brick == '0 && active_i == '0)
+  else $error("chf_bcache_brick atlas base moved beside a lookup or a live fill");
 
   a_status_join :
   assert property (@(posedge clk_i) disable iff (!rst_ni) status_out_valid == out_valid_i)

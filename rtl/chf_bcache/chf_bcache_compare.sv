@@ -46,6 +46,7 @@ module chf_bcache_compare
     input  logic                                     range_i,
     input  logic [ KEY_W-1:0]                        range_low_i,
     input  logic [   KEY_W:0]                        range_high_i,
+    input  logic                                     flush_i,
     output logic [  SETS-1:0][  WAYS-1:0]            tag_valid_o,
     output logic [  SETS-1:0][  WAYS-1:0][TAG_W-1:0] tag_key_o
 );
@@ -95,6 +96,7 @@ module chf_bcache_compare
       .range_i        (range_i),
       .range_low_i    (range_low_i),
       .range_high_i   (range_high_i),
+      .flush_i        (flush_i),
       .valid_o        (tag_valid_o),
       .tag_o          (tag_key_o)
   );

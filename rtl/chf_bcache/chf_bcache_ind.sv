@@ -184,6 +184,7 @@ module chf_bcache_ind
       .range_i        (range_apply_o),
       .range_low_i    (range_low_o),
       .range_high_i   (range_high_o),
+      .flush_i        (1'b0),
       .tag_valid_o    (tag_valid_o),
       .tag_key_o      (tag_key_o)
   );

@@ -35,6 +35,7 @@ module chf_bcache_tags #(
     input  logic                                   range_i,
     input  logic [KEY_W-1:0]                       range_low_i,
     input  logic [  KEY_W:0]                       range_high_i,
+    input  logic                                   flush_i,
     output logic [ SETS-1:0][ WAYS-1:0]            valid_o,
     output logic [ SETS-1:0][ WAYS-1:0][TAG_W-1:0] tag_o
 );
@@ -166,7 +167,7 @@ module chf_bcache_tags #(
   assign install_set = install_key_i[SET_W-1:0];
   assign install_tag = install_key_i[KEY_W-1:SET_W];
 
-  // A clear or invalidate of the installing way wins over the install
+  // A clear, invalidate or flush of the installing way wins over the install
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= '0;
@@ -182,6 +183,7 @@ module chf_bcache_tags #(
           if (drop[s][w]) valid_q[s][w] <= 1'b0;
         end
       end
+      if (flush_i) valid_q <= '0;
       if (clear_i) begin
         pointer_q[clear_set_i] <= clear_way_i + 1'b1;
       end
@@ -231,6 +233,10 @@ module chf_bcache_tags #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       victim_found_o |-> !victim_held_i[victim_way_o])
   else $error("chf_bcache_tags victim way is held by an MSHR");
+
+  a_flush_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> valid_q == '0)
+  else $error("chf_bcache_tags valid line after a flush");
 
   a_known_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_q))
