@@ -23,6 +23,7 @@ module bcache_scenario
   // 4: a ray waiting for a way against later misses on its set
   // 5: claimers on the held set around the turn end of a leaving holder
   // 6: a ray with a live brick record whose next group waits on another brick
+  // 7: the same rays on cached bricks before and after an atlas base move
   localparam int SET_THRASH = 0;
   localparam int LINE_THRASH = 1;
   localparam int DONE_RESERVATION = 2;
@@ -30,6 +31,7 @@ module bcache_scenario
   localparam int WAY_OWNER = 4;
   localparam int HOLDER_LEAVES = 5;
   localparam int REISSUE = 6;
+  localparam int ATLAS_MOVE = 7;
 
   localparam int RAYS = int'(ray_slots(CFG));
   localparam int MSHRS = CFG.mshrs;
@@ -112,6 +114,14 @@ module bcache_scenario
   localparam int REISSUE_RELEASE_AT = 3000;
   localparam int REISSUE_GROUPS = 3;
 
+  // Atlas-move case: eight rays on eight bricks of distinct sets, in three
+  // rounds, each started with the cache idle. The second round moves the
+  // base, and the third keeps it.
+  localparam logic [31:0] MOVED_BASE = 32'h0800_0000;
+  localparam int MOVE_RAYS = 8;
+  localparam int MOVE_ROUNDS = 3;
+  localparam int MOVE_SETTLE = 4;
+
   // ==========================================================================
   // Device under test
   // ==========================================================================
@@ -140,6 +150,7 @@ module bcache_scenario
   mem_rd_beat_t  [           1:0] rd_beat;
   bcache_stat_t                   stat;
   logic                           idle;
+  logic          [          31:0] atlas_base;
 
   chf_bcache #(
       .CFG(CFG)
@@ -151,7 +162,7 @@ module bcache_scenario
       .sample_valid_o    (sample_valid),
       .sample_o          (sample),
       .params_i          (params),
-      .atlas_base_i      (ATLAS_BASE),
+      .atlas_base_i      (atlas_base),
       .token_index_o     (token_index),
       .token_inval_i     ('0),
       .token_done_valid_o(token_done_valid),
@@ -209,7 +220,7 @@ module bcache_scenario
         if (r == PIN_RAY) return LINE_INDEX;
         return BLOCKED_INDEX;
       end
-      WAY_OWNER: return r;
+      WAY_OWNER, ATLAS_MOVE: return r;
       HOLDER_LEAVES: return 256 * r;
       default: return r < HOLDERS ? 8 * r : 8 * ((r - HOLDERS) / 7) + 1 + (r - HOLDERS) % 7;
     endcase
@@ -229,6 +240,7 @@ module bcache_scenario
         return CFG.cache_sets * (index + 1);
       end
       WAY_OWNER: return CFG.cache_sets * (index + 1);
+      ATLAS_MOVE: return 300 + 7 * index;
       default: return index % 8 == 0 ? index / 8 + 1 : 300 + index;
     endcase
   endfunction
@@ -250,8 +262,13 @@ module bcache_scenario
     endcase
   endfunction
 
-  function automatic logic [7:0] brick_byte(int slot);
-    return 8'(slot * 37 + 11);
+  // A brick at the moved base differs from the brick of its slot at the first
+  function automatic logic [7:0] brick_byte(int slot, logic [31:0] base);
+    return 8'(slot * 37 + 11) ^ base[31:24] ^ ATLAS_BASE[31:24];
+  endfunction
+
+  function automatic logic [31:0] brick_base(logic [31:0] address);
+    return address >= MOVED_BASE ? MOVED_BASE : ATLAS_BASE;
   endfunction
 
   function automatic logic [DATA_W-1:0] line_image(logic [31:0] address);
@@ -285,6 +302,14 @@ module bcache_scenario
   int        late_at;
   int        request_order  [$];
 
+  // Atlas-move case: the round, the cycle of the move, and the brick reads
+  // at the moved base and at the first base after the move
+  int        move_round;
+  int        move_at;
+  int        round_requests;
+  int        moved_requests;
+  int        stale_requests;
+
   task automatic accept_request(int port, mem_rd_req_t request);
     response_t response;
     response.tag  = int'(request.tag);
@@ -292,10 +317,12 @@ module bcache_scenario
     response.addr = request.addr;
     if (port == 0) begin
       response.beats = BRICK_BEATS;
-      response.slot  = int'((request.addr - ATLAS_BASE) >> 9);
+      response.slot  = int'((request.addr - brick_base(request.addr)) >> 9);
       response.ready = cycle + $urandom_range(brick_min, brick_max);
       brick_requests++;
       request_order.push_back(response.slot);
+      if (brick_base(request.addr) == MOVED_BASE) moved_requests++;
+      else if (move_round > 0) stale_requests++;
     end else begin
       response.beats = 1;
       response.slot  = 0;
@@ -454,6 +481,43 @@ module bcache_scenario
     return 1'b1;
   endfunction
 
+  function automatic bit all_free(int first, int count);
+    for (int r = first; r < first + count; r++) begin
+      if (ray_done[r] < 0 || ray_state[r] != RAY_FREE) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Atlas-move case: a round ends with its rays freed and the cache idle.
+  // Every ray of the first round misses. After the move every brick must be
+  // read again at the moved base and none at the first, and with the base
+  // kept no brick is read. The indirection line is read once in all rounds.
+  task automatic end_move_round();
+    unique case (move_round)
+      0: begin
+        if (brick_requests != MOVE_RAYS) fail($sformatf("setup: %0d bricks read", brick_requests));
+        if (dut.brick_tag_valid == '0) fail("setup: no brick line cached before the move");
+      end
+      1: begin
+        if (moved_requests != MOVE_RAYS) begin
+          fail($sformatf(
+               "%0d bricks read at the moved base, expected %0d", moved_requests, MOVE_RAYS));
+        end
+        if (stale_requests != 0) begin
+          fail($sformatf("%0d bricks read at the first base after the move", stale_requests));
+        end
+      end
+      default: begin
+        if (brick_requests != round_requests) begin
+          fail($sformatf("%0d bricks read again with the base kept", brick_requests - round_requests
+               ));
+        end
+        if (line_requests != 1) fail($sformatf("%0d indirection line reads", line_requests));
+      end
+    endcase
+    round_requests = brick_requests;
+  endtask
+
   // The first fill read after the held ones is for the ray that blocked
   // first, although the later rays are issued ahead of it at every wake-up
   task automatic check_owner_order();
@@ -558,6 +622,12 @@ module bcache_scenario
     second_ray = -1;
     reissue_step = 0;
     reissue_groups = 0;
+    atlas_base = ATLAS_BASE;
+    move_round = 0;
+    move_at = -1;
+    round_requests = 0;
+    moved_requests = 0;
+    stale_requests = 0;
     if (!$value$plusargs("brick_min=%d", brick_min)) brick_min = 100;
     if (!$value$plusargs("brick_max=%d", brick_max)) brick_max = 300;
     if (!$value$plusargs("return_min=%d", return_min)) return_min = 40;
@@ -595,6 +665,7 @@ module bcache_scenario
       WAY_OWNER: admit(0, OWNER_HOLDERS);
       HOLDER_LEAVES: admit(1, LEAVE_HOLDERS);
       REISSUE: admit(REISSUE_RAY, 1);
+      ATLAS_MOVE: admit(0, MOVE_RAYS);
       default: admit(0, THRASH_RAYS);
     endcase
     forever begin
@@ -626,7 +697,7 @@ module bcache_scenario
             unique case (sample.lane[l].outcome)
               LANE_SAMPLE: begin
                 for (int b = 0; b < 8; b++) begin
-                  if (sample.lane[l].sample[b] != brick_byte(entry_slot(index))) begin
+                  if (sample.lane[l].sample[b] != brick_byte(entry_slot(index), atlas_base)) begin
                     fail($sformatf("ray %0d lane %0d read another brick", r, l));
                     break;
                   end
@@ -743,7 +814,8 @@ module bcache_scenario
           beat.beat  = 5'(response.next);
           beat.last  = response.next == response.beats - 1;
           beat.error = 1'b0;
-          if (p == 0) beat.data = {DATA_W / 8{brick_byte(response.slot)}};
+          if (p == 0)
+            beat.data = {DATA_W / 8{brick_byte(response.slot, brick_base(response.addr))}};
           else beat.data = line_image(response.addr);
           rd_beat[p] <= beat;
           rd_beat_valid[p] <= 1'b1;
@@ -955,6 +1027,25 @@ module bcache_scenario
         end
         if (cycle == FINISH_LIMIT) begin
           fail("rays of the case did not finish");
+          break;
+        end
+      end else if (SCENARIO == ATLAS_MOVE) begin
+        if (move_at >= 0 && cycle == move_at + MOVE_SETTLE && dut.brick_tag_valid != '0) begin
+          fail($sformatf("brick lines still valid %0d cycles after the move", MOVE_SETTLE));
+        end
+        if (all_free(0, MOVE_RAYS) && idle) begin
+          end_move_round();
+          move_round++;
+          if (move_round == MOVE_ROUNDS) begin
+            $display("%s: done by cycle %0d, %0d bricks read", label(), cycle, brick_requests);
+            break;
+          end
+          if (move_round == 1) move_at = cycle;
+          atlas_base <= MOVED_BASE;
+          admit(0, MOVE_RAYS);
+        end
+        if (cycle == FINISH_LIMIT) begin
+          fail($sformatf("round %0d of the case did not finish", move_round));
           break;
         end
       end else begin

@@ -116,6 +116,7 @@ module tb_bcache;
   bit way_owner_done;
   bit holder_leaves_done;
   bit reissue_done;
+  bit atlas_move_done;
   int set_thrash_errors;
   int line_thrash_errors;
   int done_reservation_errors;
@@ -123,6 +124,7 @@ module tb_bcache;
   int way_owner_errors;
   int holder_leaves_errors;
   int reissue_errors;
+  int atlas_move_errors;
 
   bcache_scenario #(
       .CFG     (CFG),
@@ -178,6 +180,14 @@ module tb_bcache;
   ) u_reissue (
       .done_o  (reissue_done),
       .errors_o(reissue_errors)
+  );
+
+  bcache_scenario #(
+      .CFG     (CFG),
+      .SCENARIO(7)
+  ) u_atlas_move (
+      .done_o  (atlas_move_done),
+      .errors_o(atlas_move_errors)
   );
 
   // The staging bank answers the token index in the same cycle
@@ -1563,11 +1573,12 @@ module tb_bcache;
     if (cover_release == 0) fail("not covered: unused reservation released");
     if (cover_poison_beat == 0) fail("not covered: invalidate at the final beat of a fill");
     if (!set_thrash_done || !line_thrash_done || !done_reservation_done || !pin_replay_done ||
-        !way_owner_done || !holder_leaves_done || !reissue_done) begin
+        !way_owner_done || !holder_leaves_done || !reissue_done || !atlas_move_done) begin
       fail("directed cases still running at the end of the test");
     end
     errors += set_thrash_errors + line_thrash_errors + done_reservation_errors +
-        pin_replay_errors + way_owner_errors + holder_leaves_errors + reissue_errors;
+        pin_replay_errors + way_owner_errors + holder_leaves_errors + reissue_errors +
+        atlas_move_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
