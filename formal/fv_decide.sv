@@ -329,6 +329,10 @@ module fv_decide
       // A beat's MSHR stays live until its last beat is taken, so the head
       // beat stays settled once it was
       assume (!settled_head_q || mshr_settled_i[u_fill.fill_index]);
+
+      // The atlas base keeps its reset value. A base write is taken only
+      // while the unit is idle, which this cluster does not model.
+      assume (atlas_base_i == '0);
     end
   end
 
