@@ -1260,3 +1260,71 @@ The following table gives the findings.
        of 0.8 is met
      - ``make perf`` (``perf``, ``overlap_perf``), with the issue counts of
        the perf probe
+
+13 Review of the brick drop on an atlas move
+============================================
+
+The brick tags hold the atlas slot alone, so after a write that moved
+ATLAS_BASE the cache went on serving bricks read at the old base
+(``atlas_move``, ``dv/unit/bcache``). The brick side now registers the base
+and clears every brick valid bit in the cycle after the base changes. The
+change was reviewed against the requirements, the interface specification
+and the design document by a reviewer who had no part in it. The reviewer
+worked fills held back for aborted rays, copy tokens and held COMMITs around
+the write, pinned lines, reservations and the priority turn at idle, error
+lines, refused and same-value writes, back-to-back moves, the victim
+pointers, the counters, the three builds and reset. The cache side held in
+every case. Each finding is a gap in the specification around the rule.
+
+The following table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 20 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - STATUS.IDLE had no definition. Under a reading of "no job and no
+       ray", a fill held back by the memory for an aborted ray is still
+       outstanding when ATLAS_BASE is taken, and it installs the old
+       brick after the drop
+     - Low
+     - Section 3.1 defines IDLE, which an MSHR in use, a fill or any read
+       outstanding keeps clear, and says that the rule relies on it. The
+       assertion ``a_atlas_flush_idle`` checks the drop against idle
+     - ``atlas_move_edges``
+   * - A2
+     - Section 8 kept a brick error line until it was evicted or
+       invalidated, so a ray after a move was predicted MEM_ERROR where the
+       unit reads the slot again at the new base
+     - Low
+     - Section 8 drops brick error lines at a change of ATLAS_BASE and keeps
+       indirection error lines
+     - ``atlas_move_edges``
+   * - A3
+     - Rule C4, read literally, made every move a breach while an epoch
+       that reaches the slots is live, and nothing said which base a ray of
+       an epoch committed before the move reads
+     - Low
+     - Section 3.1 states that the move takes the place of invalidating
+       every slot, that every later ray reads the new base and that nothing
+       is read at the old one, and C4 covers writes at the present base
+     - ``atlas_move``
+   * - A4
+     - A write that changes only the ignored bits 8:0 was a change of
+       ATLAS_BASE to a model that stores them, which then predicted one
+       more miss and fill per cached brick
+     - Low
+     - The rule names bits 31:9, and bits 8:0 read as 0
+     - ``atlas_move_edges``
+   * - A5
+     - Section 9 gave no outcome for an ATLAS_BASE write after a COMMIT
+       that took its slot, nor while a COMMIT is held
+     - Low
+     - Two rows give SLVERR until the copy tokens have left and a taken
+       write while the COMMIT is held
+     - ``atlas_move_edges``
