@@ -30,7 +30,8 @@ never drains the unit.
   secondary misses, hit-under-miss, filled lines pinned until their waiters
   have looked them up, reservations for rays that find the MSHR file full,
   a priority turn that serves one starved ray at a time with a stated bound
-  on every ray's wait, and error lines for failed fills.
+  on every ray's wait, and error lines for failed fills. A write that moves
+  the atlas (ATLAS_BASE) removes every cached brick.
 - Four live scene epochs with reference counts, commit by copy tokens that
   flow through the pipeline, per-epoch invalidate lists and an indirection
   range invalidate, retirement reports in sequence order and job abort. The
@@ -117,6 +118,7 @@ is the pass rate divided by passes per step.
 | Same, layout build (64 rays, 16 KB cache), test `perf` | none for 64 rays in flight, occupancy at least 63 of 64 | 0.584 (mean occupancy 63.8 of 64, hit rate 1.00) | `make perf BUILD=layout` |
 | First new-epoch ray admitted after a commit, free slots | at most 16 cycles | 4 cycles (COMMIT_WAIT) on the full and the layout build | `make perf`, test `commit_perf` |
 | Same, every slot occupied and the older job still admitting, from the COMMIT write's response | at most 16 cycles | 6 cycles (COMMIT_WAIT 4, 256 of 256 general slots occupied; 64 of 64 in the layout build) | `make perf` and `make test`, test `overlap_commit` |
+| Same, every general slot busy, with 1 to 16 older jobs and up to three of them not closed, so that the new job's job slot lies below the oldest open job's | at most 16 cycles | 6 cycles from the COMMIT write's response (COMMIT_WAIT 4) on every seed of the sweep, full, stripped and layout builds | `make test`, test `commit_window_wrap` (seeds 1 to 12 run by hand, 1, 4, 5 and 12 in `make test`) |
 | Same, every slot busy with rays of 16 small admitted jobs of the old epoch, with and without an abort of one of them | at most 16 cycles | 6 cycles on the full and the stripped build, completion reports and interrupts in ring order | `make test` and `make perf`, tests `commit_many_jobs` and `commit_many_jobs_abort` (seed 1 in `make perf`) |
 | Step throughput over the 4,000 cycles around a commit | within 10% of steady state | 0.996 (`commit_perf`), 1.004 under the overlap load (`overlap_commit`); layout build 1.006 and 1.094 | `make perf` and `make perf BUILD=layout` |
 | Status write of a stalled job after the latest of its events (interface specification, section 3.3.1) | at most 256 cycles | 6 cycles with the completing COMMIT before the lookup and 21 with it after, full build; 21 on the stripped and layout builds | `make test`, tests `stall_held_commit`, `stall_ahead`, `stall_free_slot` |
@@ -127,7 +129,7 @@ is the pass rate divided by passes per step.
 | Formal proofs of the formal build | every proof passes | 12 of 12 pass, eleven unbounded (k-induction, and abc pdr for `fold`) and one by BMC to 64 cycles, and each has a cover job that reaches every cover | `make formal` |
 | Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit, on the tree before the priority turn | not negative | every unit positive: chf_bcache +94.1 ps (from the indirection lookup register through the MSHR compares into the wait counts of chf_bcache_waiters), chf_rayq +739.1, chf_xform +872.0, chf_regs +939.3, chf_cone +976.7, chf_fold +1,014.9, chf_trilin +1,041.3, chf_result +1,089.1, chf_box +1,116.1, chf_mem +1,333.6, chf_top +1,457.9, chf_epoch +1,709.1 | `make synth` |
 | Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 723,960 cells, 191,321.6 µm², 205 macros, no negative slack; 131 minutes of wall time, 4,947 CPU-seconds and 2.3 GB of peak memory on a loaded machine | `make synth` |
-| chf_bcache on the present tree, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | -1,246.5 ps, 226,517 cells (missed, known issues) | `make synth-unit UNIT=chf_bcache BUILD=full` |
+| chf_bcache on the present tree, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | -1,197.8 ps, 226,686 cells, 81,521.9 µm², 132 macros (missed, known issues) | `make synth-unit UNIT=chf_bcache BUILD=full` |
 | Units changed by the registered fill head, token index and statistics events and the done queue RAM, on the tree before the priority turn, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | chf_bcache 206,715 cells, 79,236.9 µm², 132 macros, +54.8 ps; chf_xform 141,354 cells, 26,178.4 µm², +838.0 ps; chf_box 77,819 cells, 30,069.4 µm², +742.3 ps; chf_result 27,005 cells, 5,538.0 µm², 6 macros, +1,426.4 ps; chf_epoch 5,907 cells, 2,797.1 µm², 8 macros, +1,094.9 ps | `make synth-unit UNIT=<unit> BUILD=full` |
 | Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros and the result record macro |
 | Layout build netlist from X in Icarus | every control output known after reset | all 11 handshake and interrupt outputs known for the 64 cycles after reset, on the netlist of 611,315 cells of the tree before the priority turn | `make netlist-check` |
@@ -365,10 +367,10 @@ Each line is a missed target, a check not yet run, or a known weakness.
   netlist test passed only on the netlist of the tree before the priority
   turn.
 - chf_bcache misses 2.5 ns at the slow corner after synthesis of the full
-  build: -1,246.5 ps worst setup slack with 226,517 cells on the present
-  tree, and -991.4 ps with 224,455 cells on the tree before the indirection
-  write hold (`make synth-unit UNIT=chf_bcache BUILD=full`, one core). The
-  worst path is the same in both, from the write-back input `writeback_i`
+  build: -1,197.8 ps worst setup slack with 226,686 cells on the present
+  tree (17 minutes on one core, 1.0 GB), and -991.4 ps with 224,455 cells on
+  the tree before the indirection write hold (`make synth-unit
+  UNIT=chf_bcache BUILD=full`). The worst path is the same in both, from the write-back input `writeback_i`
   through the turn, the indirection miss logic, the MSHR file and the
   records to the wake mask of chf_bcache_waiters, and it does not pass
   through the fill unit. The priority turn made this path, and it must be
