@@ -975,6 +975,15 @@ magnitude compares, and it is the largest part of the store. In the full
 build the brick tags have eight ways (128 entries), and the two stores are
 29,299 and 21,893 cells (``make synth-unit UNIT=chf_bcache BUILD=full``).
 
+The brick key holds no part of ATLAS_BASE, so a write that changes the base
+removes every cached brick. ``chf_bcache_brick`` registers the base, and in
+the cycle after the base differs from the registered value every valid bit
+of the brick tags is cleared, which also removes the error lines. The write
+is taken only while the unit is idle, with no MSHR live or filled and no
+line pinned (``a_atlas_flush_idle``). The indirection tags hold byte
+addresses and are kept. The cell counts above were measured before the
+brick tags had this flush and were not measured again.
+
 8 Memory ports
 ==============
 

@@ -564,7 +564,7 @@ then allocate a second MSHR for it. Memory answers every other read of the
 phase after 20 cycles without errors. The phase fails if the cover point
 does not rise in it or if it does not drain within 12,000 cycles.
 
-The cache unit bench also runs seven directed cases, each on a cache of
+The cache unit bench also runs eight directed cases, each on a cache of
 its own (``bcache_scenario``). Case 5, ``holder_leaves``, replaces the case
 of the leaving set owner, which the priority turn removed, and drives the
 same situation under the turn. Held line fills take every way of
@@ -584,6 +584,19 @@ before it takes a way there, that every claimer that blocked there is
 woken within two cycles of the turn end, and that every ray of the case
 finishes within 40,000 cycles. It drives the write-backs of its rays,
 which the other cases do not.
+
+Case 7, ``atlas_move``, sends eight one-step rays through one indirection
+line to eight bricks in distinct sets (slots 300 to 349, seven apart), in
+three rounds. A round starts when the rays of the one before are freed and
+the cache is idle. The first round fills the bricks at the atlas base
+0x0400_0000. The second starts in the cycle in which the base moves to
+0x0800_0000, where the bench memory holds other bytes for the same slots.
+Every brick must then be read again at the new base and none at the old,
+every lane must return the bytes at the new base, and no brick line may be
+valid four cycles after the move. The third round keeps the base and must
+read no brick, which at the cache port is also what a write of ATLAS_BASE
+with its own value gives. The indirection line must be read once in the
+whole case.
 
 The random traffic of the bench no longer covers the slot free of a ray in
 the full-file mask. A ray finished by an error line now leaves the mask one
@@ -1116,6 +1129,7 @@ Cache model counterexamples C1 to C5        proto_c1 to proto_c5
 Retirement in sequence order                retire_order, stress
 Candidate outside a turned instance's grid  outside_grid
 Many bricks of one cache set                set_thrash
+Cached bricks after an ATLAS_BASE change    ``dv/unit/bcache`` (``atlas_move``)
 Priority turn and its bounds T and W        every top-level test (section 1.6), cache_turns,
                                             ``dv/unit/bcache`` (turn cases)
 Reservation across an abort with B held     reserve_done
@@ -1453,6 +1467,23 @@ cycles 5,944, 5,675 and 5,542 in the full build and 5,949, 5,781 and 6,114
 in the layout build. The earlier time-out at cycle 40,000 came from the
 bench, whose end test waited for ray 0, which the case never admits.
 
+After the brick lines were made to drop at an atlas base change, the bench
+with the ``atlas_move`` case was run by ``make test-bcache JOBS=2``, and all
+six runs (seeds 1 to 3, full and layout builds) passed with no assertion
+firing. The case was done by cycles 2,093, 2,130 and 2,049 in the full build
+and 2,141, 2,244 and 1,952 in the layout build, with 16 bricks read. The
+same bench was run on a copy of the tree with the earlier ``rtl/chf_bcache``,
+where all six runs failed with 18 errors each, every one of them in
+``atlas_move``. There the brick lines were still valid four cycles after
+the move, no brick was read at the new base, and every lane of the second
+and third rounds returned the bytes at the first base. On the new tree
+``make test-bcache_turn JOBS=2`` passed on all six runs, and ``make lint``
+and ``make elab`` passed on the full and stripped builds. The top-level
+tests ``single_job``, ``random``, ``reset_traffic`` and ``cache_turns`` (with
+the scene of its ``tests.list`` line) passed on seed 1 of the full build,
+and ``cache_turns`` took 918 turns, the longest 1,704 cycles, as before.
+No other top-level test was run on this tree, and none on another build.
+
 10 Formal proofs
 ================
 
@@ -1764,7 +1795,13 @@ and ``decide_ind_cover`` were run by ``JOBS=2 scripts/formal.sh decide_ind
 decide_ind_cover`` at a load average of about 22. After them ``decide``,
 ``decide_cover``, ``waiters`` and ``mshr`` passed again on this tree, run by
 ``JOBS=2 scripts/formal.sh`` at a load average of about 25, in 95 s (16),
-39 s (13), 550 s (270) and 6 s (1).
+39 s (13), 550 s (270) and 6 s (1). With the drop of the brick lines at an
+atlas base change, ``decide`` fails in induction on ``l_pin_line`` unless
+the base is held (section 10.3). With that assumption ``decide``,
+``decide_cover``, ``decide_ind`` and ``decide_ind_cover`` passed, run by
+``JOBS=2 scripts/formal.sh decide decide_cover decide_ind decide_ind_cover``
+at a load average of about 8, in 12, 10, 12 and 14 s of wall time. The other
+jobs were not run again.
 
 10.3 Assumptions
 ----------------
@@ -1817,8 +1854,11 @@ decide      The stage valids follow the pass carry of chf_bcache. The MSHR
             invalidate of its key, and while it stands the held mask of a
             request in its set contains the pinned way. The head beat of the
             fill FIFO stays settled from its first settled cycle until it is
-            taken. Every other input of the two units is free, the flag that
-            marks the holder's first pass at the brick lookup stage included.
+            taken. The atlas base stays at its reset value of zero, because
+            ATLAS_BASE is written only while the unit is idle, with no line
+            pinned, and the cluster does not model that. Every other input of
+            the two units is free, the flag that marks the holder's first
+            pass at the brick lookup stage included.
 decide_ind  The stage valids and the lane valid and outside flags follow the
             pass carry of chf_bcache. The MSHR file grants only a request that
             found a way, and an indirection fill installs into a way that
