@@ -77,6 +77,9 @@ and a nonzero BLEND_RADIUS), cone step and visibility, each formula next to
 a comment naming its section. It records the trajectory of t, the bricks and
 indirection lines used and the numeric cases reached. Error ranges in the
 memory model make it predict MEM_ERROR for a ray that uses a failing line.
+A test can also name brick slots and indirection lines that stay cached as
+error lines after the memory has been repaired. A write that changes bits
+31:9 of ATLAS_BASE drops the named slots and keeps the named lines.
 
 The job status is predicted from the register writes and reads. A COMMIT
 takes its slot at its write when fewer taken epochs than slots have not been
@@ -462,6 +465,15 @@ atlas_move        Eight bricks on atlas slots 300 to 349 behind one instance, sa
                   every ray another visibility, and every brick read must lie at the new
                   base, including that of a ninth slot first sampled after the move. A
                   write of the value already held follows, with a third job
+atlas_move_edges  The atlas_move scene with two more single-brick instances. A write that
+                  moves the base answers SLVERR and changes nothing while the brick fill of
+                  an aborted ray is held, and as the next register write after a COMMIT
+                  into a free slot. Both are taken once STATUS.IDLE is set. With every
+                  epoch slot live and a COMMIT held the write is taken, and the held
+                  epoch's rays read at the new base. A failed brick line and a failed
+                  indirection line stay cached after the memory is repaired, and the move
+                  drops the brick line and keeps the indirection line. A write of bits 8:0
+                  alone adds no read, and no MISSES or FILLS where the build counts them
 perf              Step rate at the target conditions (section 5)
 commit_perf       Commit latency and throughput around a commit (section 5)
 overlap_perf      Step rate on the baked case ``overlap.scene`` in a steady window, with

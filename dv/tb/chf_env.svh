@@ -72,6 +72,8 @@ class chf_env;
     model_only        = 0;
     retired_order.delete();
     model.atlas_base = 0;
+    model.error_slots.delete();
+    model.error_lines.delete();
   endfunction
 
   task start();
@@ -161,8 +163,8 @@ class chf_env;
     else axil.write(offset, value, resp);
     if (resp == chf_pkg::AXI_OKAY && is_staging_offset(offset)) staging[offset[10:2]] = value;
     if (offset == REG_ATLAS_BASE && resp == chf_pkg::AXI_OKAY) begin
-      atlas_base       = value;
-      model.atlas_base = value;
+      atlas_base = value;
+      model.write_atlas_base(value);
     end
   endtask
 

@@ -168,6 +168,15 @@ class chf_mem_model;
     return range;
   endfunction
 
+  function void drop_read_error(chf_range range);
+    foreach (read_errors[i]) begin
+      if (read_errors[i] == range) begin
+        read_errors.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   function chf_range add_write_error(bit [31:0] low, bit [31:0] high,
                                      bit [1:0] resp = chf_pkg::AXI_SLVERR);
     chf_range range;

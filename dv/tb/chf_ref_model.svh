@@ -171,6 +171,9 @@ class chf_ref_model;
   bit                  trace;
   // Former rule of one box floor, kept to show that a case depends on F2
   bit                  single_floor;
+  // Error lines that a test keeps cached after the memory has been repaired
+  bit                  error_slots  [bit [14:0]];
+  bit                  error_lines  [bit [31:0]];
 
   function new(chf_mem_model mem);
     this.mem     = mem;
@@ -178,6 +181,13 @@ class chf_ref_model;
     atlas_base   = 0;
     trace        = 0;
     single_floor = 0;
+  endfunction
+
+  // A change of bits 31:9 drops the brick error lines and keeps the
+  // indirection error lines (section 3.1, section 8)
+  function void write_atlas_base(bit [31:0] base);
+    if (base[31:9] != atlas_base[31:9]) error_slots.delete();
+    atlas_base = base;
   endfunction
 
   // Byte offset of sample (x, y, z) in a brick (section 4.7)
@@ -312,7 +322,8 @@ class chf_ref_model;
     entry_address = epoch.ind_base() + 32'(2 * entry_index);
     if (!result.uses_line({entry_address[31:5], 5'd0}))
       result.lines.push_back({entry_address[31:5], 5'd0});
-    if (mem.read_fails({entry_address[31:5], 5'd0}, 32)) begin
+    if (mem.read_fails({entry_address[31:5], 5'd0}, 32) ||
+        error_lines.exists({entry_address[31:5], 5'd0})) begin
       result.cause = EB_IND_READ;
       return 0;
     end
@@ -325,7 +336,7 @@ class chf_ref_model;
 
     // Brick line (section 4.7)
     brick_address = {atlas_base[31:9], 9'd0} + 32'(512 * int'(entry[14:0]));
-    if (mem.read_fails(brick_address, 512)) begin
+    if (mem.read_fails(brick_address, 512) || error_slots.exists(entry[14:0])) begin
       result.cause = EB_BRICK_READ;
       return 0;
     end
