@@ -175,6 +175,23 @@ sub-modules, a repeated lane once, and `make pnr UNIT=<module>` lays out
 one module. `make pnr-report` prints one row per module and fails on any
 missing figure.
 
+A module of the list takes its parameters from its instance in the layout
+build. `syn/layout/config.mk` names the instance, and
+`scripts/layout_params.py` reads the instance's values with slang, checks
+them against the module elaborated as its own top and hands the integer
+ones to synthesis. The run stops when the instance is missing or of another
+module, when a value cannot be read, or when a type parameter differs from
+the module's default, because a flow top cannot take one (the tables of
+chf_xform).
+
+Each routed module is timed for the reset release at both corners.
+Recovery and removal are checked from the `rst_ni` port, under its 500 ps
+input delay, through the buffered reset net to every flop with an
+asynchronous reset, and `signoff.txt` gives the worst slack of each check
+and the number of reset pins timed. The sign-off fails when a reset flop is
+not timed. The path from the reset synchronizer in chf_top to the unit
+ports lies in no layout (known issues).
+
 The pin set-up was changed after two runs of chf_mem (10,722 cells, 2,513
 port bits), neither an attempt because both were stopped in detailed
 routing. On the earlier die, sized by the pins four tracks apart on one
@@ -241,6 +258,21 @@ Every other module is a known issue.
 
 Each line is a missed target, a check not yet run, or a known weakness.
 
+- The reset release is timed only inside each laid-out module. Its
+  sign-off checks recovery and removal from the `rst_ni` port, under the
+  500 ps input delay of `syn/constraints.sdc`, to every reset flop of the
+  module. The path from the reset synchronizer in chf_top to the unit
+  ports, whose delay that budget stands for, is timed by no run, because no
+  layout contains the synchronizer and its load, and `make synth`, `make
+  synth-unit` and `make netlist` leave recovery and removal out while the
+  reset net is not buffered (`syn/timing.tcl`). Modules of the layout list
+  that have not been laid out on the present RTL are not timed for the
+  reset release at all.
+- An ABORT whose index is at or above the ring size is a breach of rule C10
+  (interface specification, section 10). The unit then compares the index
+  modulo the ring size against closed jobs and in full against the other
+  jobs, so such an ABORT can abort a closed job at the index modulo the
+  ring size. The rule is written down and the unit does not check it.
 - The 16-cycle admission bound after a commit holds for a job with at most
   three older jobs not closed and at most 31 older jobs not completed (15 in
   the layout build), interface specification section 5.1. With more jobs
