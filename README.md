@@ -241,16 +241,20 @@ chf_result 21,735 (`make synth-unit UNIT=<unit> BUILD=layout`).
 
 The following table gives every module that has completed `make pnr
 UNIT=<module>` on the present RTL of its unit, with the figures of `make
-pnr-report`. Each unit port has a 500 ps delay.
+pnr-report`. Each unit port has a 500 ps delay. chf_rayq_admit and chf_epoch
+were laid out before the sign-off reported recovery and removal on their
+own lines. Their setup and hold figures include those checks, because
+OpenSTA enables them by default, but their reset pins were not counted.
 
-| Module | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| chf_rayq_admit | chf_rayq | 3,540 | 459.0 µm² | +1,108.4 ps | +58.2 ps | +1,323.9 ps | +23.8 ps | 0 | 0 |
-| chf_box_floor | chf_box | 3,660 | 492.0 µm² | +1,438.4 ps | +68.4 ps | +1,761.3 ps | +30.7 ps | 0 | 0 |
-| chf_rayq_jobs | chf_rayq | 6,683 | 934.1 µm² | +806.6 ps | +85.1 ps | +1,187.0 ps | +37.6 ps | 0 | 0 |
-| chf_epoch | chf_epoch | 9,815 | 3,084.2 µm² | +835.1 ps | +65.6 ps | +1,200.1 ps | +24.4 ps | 0 | 0 |
-| chf_regs | chf_regs | 10,153 | 4,359.5 µm² | +955.8 ps | +62.9 ps | +1,501.4 ps | +19.2 ps | 0 | 0 |
-| chf_mem | chf_mem | 11,671 | 1,549.8 µm² | +946.7 ps | +85.9 ps | +1,248.9 ps | +38.5 ps | 0 | 0 |
+| Module | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC | Removal WC | Recovery BC | Removal BC | Reset pins | Unrouted | DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| chf_box_floor | chf_box | 3,659 | 490.6 µm² | +1,442.7 ps | +67.2 ps | +1,761.3 ps | +30.6 ps | +2,140.3 ps | +334.3 ps | +2,070.6 ps | +412.6 ps | 3 | 0 | 0 |
+| chf_rayq_jobs | chf_rayq | 6,628 | 925.8 µm² | +808.5 ps | +92.5 ps | +1,187.2 ps | +40.7 ps | +1,828.3 ps | +368.3 ps | +1,925.8 ps | +422.5 ps | 212 | 0 | 0 |
+| chf_regs | chf_regs | 10,153 | 4,359.5 µm² | +955.8 ps | +62.9 ps | +1,501.4 ps | +19.2 ps | +1,675.8 ps | +281.5 ps | +1,848.8 ps | +372.0 ps | 709 | 0 | 0 |
+| chf_mem | chf_mem | 11,671 | 1,549.8 µm² | +946.7 ps | +85.9 ps | +1,248.9 ps | +38.5 ps | +1,895.2 ps | +343.7 ps | +1,967.4 ps | +410.7 ps | 84 | 0 | 0 |
+| chf_cone_seed | chf_cone | 10,288 | 1,369.4 µm² | +780.3 ps | +62.7 ps | +1,421.0 ps | +29.8 ps | +2,104.5 ps | +368.9 ps | +2,059.8 ps | +424.3 ps | 9 | 0 | 0 |
+| chf_rayq_admit | chf_rayq | 3,540 | 459.0 µm² | +1,108.4 ps | +58.2 ps | +1,323.9 ps | +23.8 ps | not reported | not reported | not reported | not reported | not reported | 0 | 0 |
+| chf_epoch | chf_epoch | 9,815 | 3,084.2 µm² | +835.1 ps | +65.6 ps | +1,200.1 ps | +24.4 ps | not reported | not reported | not reported | not reported | not reported | 0 | 0 |
 
 Every other module is a known issue.
 
@@ -362,13 +366,23 @@ Each line is a missed target, a check not yet run, or a known weakness.
   `reserve_done` fail their stimulus or size checks on seed 1, because
   they are written for the 256 rays of the full build. `make test` and
   `make coverage` do not run the top-level list on the layout build.
-- `make pnr` has completed for six of the 25 modules of the layout
+- `make pnr` has completed for seven of the 25 modules of the layout
   list (table above), each with no unrouted net, no DRC violation and no
-  negative slack at either corner, chf_regs and chf_mem with the present
-  pin set-up and the other four with the earlier one. chf_mem, run alone
-  with three router threads beside other work, took 75.8 minutes at a peak
-  of 4.6 GB, and its detailed routing left 253, 219 and then 0 violations
-  after its first pass. The others are misses or were not run:
+  negative slack at either corner. chf_rayq_jobs, chf_regs, chf_mem and
+  chf_box_floor were laid out on the present RTL with the recovery and
+  removal report, and chf_cone_seed for the first time. chf_regs and
+  chf_mem gave the same figures as before,
+  and chf_box_floor, whose parameters now come from its instance, 3,659
+  cells where it had 3,660. With three router threads beside other work
+  chf_rayq_jobs took 21 minutes at a peak of 3.2 GB, chf_regs 53 minutes at
+  6.1 GB, chf_mem 31 minutes at 4.9 GB, chf_box_floor 12 minutes and
+  chf_cone_seed 31 minutes at 4.3 GB.
+  The others are misses or were not run:
+  - chf_box_tables (chf_epoch_tables with 8 ports, 2,300 cells and 8 RAM
+    macros on a die of 197.3 µm) failed global routing in its first
+    attempt with 193 overflows, 115 of them on M6 and 44 on M5, all
+    horizontal congestion between the macros' read data and the 2,048
+    `read_data_o` port bits along the top of the die (36 minutes, 0.9 GB).
   - chf_trilin_lane missed after two attempts. With the present floorplan it
     reached detailed routing with +671 ps worst setup and +26.1 ps worst hold
     slack after global route, and was stopped with 2,265 violations after
@@ -379,17 +393,20 @@ Each line is a missed target, a check not yet run, or a known weakness.
   - chf_fold failed detailed routing twice with the 1,350 port bits it had
     before the parameter views (about 2,400 violations after more than two
     hours) and was not run again after its port count fell to 670.
-  - chf_result, chf_box_tables, chf_rayq_sched, chf_rayq_prefetch,
-    chf_box_lane, chf_xform_lane, chf_cone_seed, chf_cone_quotient,
-    chf_cone_recip and chf_cone_sqrt were not run on the present RTL.
+  - chf_result, chf_rayq_sched, chf_rayq_prefetch, chf_box_lane,
+    chf_xform_lane, chf_cone_quotient, chf_cone_recip and
+    chf_cone_sqrt were not run on the present RTL.
   - chf_bcache (106,659 cells in the layout build, with 36 macros) is
     listed as six of its sub-modules (outcome, fill, waiters, mshr, ind and
-    brick), none of them run. chf_xform's tables take a type parameter that
-    the flow cannot set on a top, and the glue logic of chf_cone, chf_box,
-    chf_bcache, chf_rayq and chf_trilin around their listed sub-modules is
-    not inside any laid-out module.
-  Each unit port has a 500 ps delay, so paths between units are timed only
-  by `make synth` and `make netlist`.
+    brick), none of them run. chf_bcache_brick, which holds the brick drop
+    at an atlas move, is 24,811 cells after synthesis in the layout build.
+    chf_xform's tables take a type parameter that the flow cannot set on a
+    top, and the glue logic of chf_cone, chf_box, chf_bcache, chf_rayq and
+    chf_trilin around their listed sub-modules is not inside any laid-out
+    module.
+  Each unit port has a 500 ps delay, so data paths between units are timed
+  only by `make synth` and `make netlist`, and the reset release between
+  them by no run (known issue above).
 - No release is made. A release needs every module of the layout list
   through `make pnr`, a top-level test passed on the synthesized netlist,
   every unit positive in `make synth`, and no hang in the known issues.
