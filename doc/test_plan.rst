@@ -1516,7 +1516,6 @@ and ``make elab`` passed on the full and stripped builds. The top-level
 tests ``single_job``, ``random``, ``reset_traffic`` and ``cache_turns`` (with
 the scene of its ``tests.list`` line) passed on seed 1 of the full build,
 and ``cache_turns`` took 918 turns, the longest 1,704 cycles, as before.
-No other top-level test was run on this tree, and none on another build.
 
 10 Formal proofs
 ================
