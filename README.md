@@ -127,8 +127,8 @@ is the pass rate divided by passes per step.
 | Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 98.7% of all branches, every cover group bin, cover property and `stress` counter of the test plan but one reached (known issues), 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
 | Formal proofs of the formal build | every proof passes | 12 of 12 pass, eleven unbounded (k-induction, and abc pdr for `fold`) and one by BMC to 64 cycles, and each has a cover job that reaches every cover | `make formal` |
-| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit, on the tree before the priority turn | not negative | every unit positive: chf_bcache +94.1 ps (from the indirection lookup register through the MSHR compares into the wait counts of chf_bcache_waiters), chf_rayq +739.1, chf_xform +872.0, chf_regs +939.3, chf_cone +976.7, chf_fold +1,014.9, chf_trilin +1,041.3, chf_result +1,089.1, chf_box +1,116.1, chf_mem +1,333.6, chf_top +1,457.9, chf_epoch +1,709.1 | `make synth` |
-| Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 723,960 cells, 191,321.6 µm², 205 macros, no negative slack; 131 minutes of wall time, 4,947 CPU-seconds and 2.3 GB of peak memory on a loaded machine | `make synth` |
+| Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | chf_bcache -695.2 ps (missed, known issues, from `finish_o` of chf_cone through the write-back input and the priority turn into the wait counts of chf_bcache_waiters), every other unit positive: chf_rayq +493.2, chf_xform +870.3, chf_regs +924.3, chf_cone +976.7, chf_fold +1,014.9, chf_trilin +1,041.3, chf_box +1,116.1, chf_result +1,200.2, chf_mem +1,333.6, chf_top +1,457.9, chf_epoch +1,712.6 | `make synth` |
+| Full-size design (full build, 256 general ray slots, 64 KB) after synthesis | none | 742,868 cells, 193,482.4 µm², 205 macros, worst setup slack -695.2 ps (chf_bcache); 66 minutes of wall time, 3,842 CPU-seconds and 2.9 GB of peak memory on one core of a loaded machine | `make synth` |
 | chf_bcache on the present tree, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | -1,197.8 ps, 226,686 cells, 81,521.9 µm², 132 macros (missed, known issues) | `make synth-unit UNIT=chf_bcache BUILD=full` |
 | Units changed by the registered fill head, token index and statistics events and the done queue RAM, on the tree before the priority turn, full build, 2.5 ns, slow corner, 500 ps port delays | not negative | chf_bcache 206,715 cells, 79,236.9 µm², 132 macros, +54.8 ps; chf_xform 141,354 cells, 26,178.4 µm², +838.0 ps; chf_box 77,819 cells, 30,069.4 µm², +742.3 ps; chf_result 27,005 cells, 5,538.0 µm², 6 macros, +1,426.4 ps; chf_epoch 5,907 cells, 2,797.1 µm², 8 macros, +1,094.9 ps | `make synth-unit UNIT=<unit> BUILD=full` |
 | Layout build, after synthesis with the unit hierarchy, 2.5 ns, slow corner | not negative | 673,988 cells, 144,433.8 µm², 84 macros, +76.8 ps worst setup slack (chf_bcache), no negative path; 79 minutes of wall time, 2.6 GB peak | `make netlist`, on the tree before the epoch copy macros and the result record macro |
@@ -227,17 +227,17 @@ chf_result 21,735 (`make synth-unit UNIT=<unit> BUILD=layout`).
 
 | Unit | Layout cells | Layout area | Layout slack | Full cells | Full area | Full slack | Laid out as |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| chf_regs | 7,979 | 4,172.0 µm² | +1,082.6 ps | 8,139 | 4,185.2 µm² | +939.3 ps | chf_regs |
+| chf_regs | 7,979 | 4,172.0 µm² | +1,082.6 ps | 8,139 | 4,185.2 µm² | +924.3 ps | chf_regs |
 | chf_mem | 10,598 | 1,434.7 µm² | +1,412.3 ps | 10,607 | 1,429.3 µm² | +1,333.6 ps | chf_mem |
 | chf_fold | 18,935 | 3,558.4 µm² | +1,035.6 ps | 19,157 | 4,241.9 µm² | +1,014.9 ps | chf_fold |
-| chf_result | 35,938 | 5,244.4 µm² | +521.6 ps | 26,975 | 5,536.5 µm² | +1,089.1 ps | chf_result |
-| chf_epoch | 49,170 | 6,681.9 µm² | +1,706.8 ps | 5,841 | 2,786.8 µm² | +1,709.1 ps | chf_epoch |
+| chf_result | 35,938 | 5,244.4 µm² | +521.6 ps | 27,006 | 5,542.0 µm² | +1,200.2 ps | chf_result |
+| chf_epoch | 49,170 | 6,681.9 µm² | +1,706.8 ps | 5,841 | 2,786.8 µm² | +1,712.6 ps | chf_epoch |
 | chf_trilin | 54,782 | 7,371.2 µm² | +1,117.8 ps | 55,119 | 7,401.7 µm² | +1,041.3 ps | chf_trilin_lane |
-| chf_rayq | 62,983 | 10,861.2 µm² | +903.5 ps | 69,350 | 13,382.1 µm² | +739.1 ps | chf_rayq_admit, chf_rayq_jobs, chf_rayq_sched, chf_rayq_prefetch |
-| chf_box | 80,063 | 30,235.3 µm² | +1,154.1 ps | 75,357 | 29,887.1 µm² | +1,116.1 ps | chf_box_lane, chf_box_floor, chf_box_fifo, chf_box_tables |
-| chf_cone | 106,005 | 16,452.6 µm² | +1,053.7 ps | 106,110 | 17,105.4 µm² | +976.7 ps | chf_cone_seed, chf_cone_quotient, chf_cone_recip, chf_cone_sqrt |
-| chf_bcache | 106,659 | 32,408.4 µm² | +76.8 ps | 206,987 | 79,288.8 µm² | +94.1 ps | not covered |
-| chf_xform | 140,851 | 26,011.1 µm² | +919.7 ps | 140,246 | 26,070.3 µm² | +872.0 ps | chf_xform_lane |
+| chf_rayq | 62,983 | 10,861.2 µm² | +903.5 ps | 69,311 | 13,384.7 µm² | +493.2 ps | chf_rayq_admit, chf_rayq_jobs, chf_rayq_sched, chf_rayq_prefetch |
+| chf_box | 80,063 | 30,235.3 µm² | +1,154.1 ps | 75,186 | 29,870.4 µm² | +1,116.1 ps | chf_box_lane, chf_box_floor, chf_box_fifo, chf_box_tables |
+| chf_cone | 106,005 | 16,452.6 µm² | +1,053.7 ps | 106,120 | 17,102.3 µm² | +976.7 ps | chf_cone_seed, chf_cone_quotient, chf_cone_recip, chf_cone_sqrt |
+| chf_bcache | 106,659 | 32,408.4 µm² | +76.8 ps | 226,037 | 81,451.5 µm² | -695.2 ps | not covered |
+| chf_xform | 140,851 | 26,011.1 µm² | +919.7 ps | 140,273 | 26,079.8 µm² | +870.3 ps | chf_xform_lane |
 
 The following table gives every module that has completed `make pnr
 UNIT=<module>` on the present RTL of its unit, with the figures of `make
@@ -410,9 +410,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
 - No release is made. A release needs every module of the layout list
   through `make pnr`, a top-level test passed on the synthesized netlist,
   every unit positive in `make synth`, and no hang in the known issues.
-  None holds on the present tree. `make synth` gave every unit positive
-  (+94.1 ps worst) on the tree before the priority turn, and chf_bcache now
-  misses the clock (next item). The layout misses are listed above, and the
+  None holds on the present tree. `make synth` gives every unit positive
+  but chf_bcache, which misses the clock (next item). The layout misses are listed above, and the
   netlist test passed only on the netlist of the tree before the priority
   turn.
 - chf_bcache misses 2.5 ns at the slow corner after synthesis of the full
@@ -423,8 +422,8 @@ Each line is a missed target, a check not yet run, or a known weakness.
   through the turn, the indirection miss logic, the MSHR file and the
   records to the wake mask of chf_bcache_waiters, and it does not pass
   through the fill unit. The priority turn made this path, and it must be
-  cut by a register in the RTL. `make synth` of the whole design has not
-  run since the priority turn.
+  cut by a register in the RTL. In `make synth` of the whole design the
+  same path starts at `finish_o` of chf_cone and misses by 695.2 ps.
 - The netlist test and the reset check passed on the layout build's netlist
   of the tree before the priority turn (`make netlist-check`), and not on
   the present chf_bcache. Synthesis with the unit hierarchy gave 611,315
