@@ -137,24 +137,29 @@ is the pass rate divided by passes per step.
 | chf_fold laid out on its own, 2.5 ns | routed, no DRC, no negative slack at either corner | 16,765 cells, 3,163 µm²; after global route +759.5 ps worst setup slack at the slow corner and no hold violation; detailed routing not finished (2,395 violations in its second pass), with the 1,350 port bits it had before the parameter views | `make pnr UNIT=chf_fold` |
 | chf_fold after synthesis, layout build, 2.5 ns | not negative | 17,145 cells, 3,288 µm², +698 ps worst setup slack, 670 port bits | `make synth-unit UNIT=chf_fold BUILD=layout` |
 
-The last whole run of `.ci/run` on a clean clone with an empty HOME, on
-an eight-core machine with no other load, passed in 2,853 s of wall time
-and 13,375 s of CPU time (user and system). Its steps took the times below.
+The last run of `.ci/run` on a clean clone of the present tree with an
+empty HOME, on an eight-core machine with `make synth` running at low
+priority on one core, gave the step times below. Its mutant step had not
+ended when these documents were last changed, so the whole run's time is
+not known. The run before it, on the tree before the atlas-move drop and
+the wrapped-window mend, passed in 2,853 s of wall time and 13,375 s of CPU
+time.
 
 | Step | Wall | CPU (user and system) | Result |
 | --- | --- | --- | --- |
-| `make lint` | 40 s | 40 s | both builds clean |
-| `make elab` | 44 s | 45 s | both builds clean |
-| `make coverage` | 1,037 s | 7,543 s | 258 passed, 0 failed; 99.3% of lines and 98.9% of branches, one cover point listed as known missed and reached once |
-| `make formal` | 304 s | 1,074 s | 23 of 23 jobs pass (12 proofs and 11 cover jobs) |
-| `make mutants` | 1,426 s | 4,669 s | 29 killed, 1 proved equivalent, none waived or survived; the unmutated runs taken from the coverage step |
+| `make lint` | 44 s | 45 s | both builds clean |
+| `make elab` | 48 s | 49 s | both builds clean |
+| `make coverage` | 1,147 s | 7,132 s | 270 passed, 0 failed; 99.3% of lines and 99.0% of branches, one cover point listed as known missed and reached once |
+| `make formal` | 380 s | 1,227 s | 23 of 23 jobs pass (12 proofs and 11 cover jobs) |
+| `make mutants` | not ended | not ended | 26 killed and 1 proved equivalent when these documents were changed, three cache bench mutants still building; this step also built the cache bench unmutated (888 CPU-seconds) |
 
-After that run only the documents changed. From its CPU time the whole run
-needs at least 112 minutes on two cores, close to the 120-minute limit of CI
-(known issues). This is an estimate, not a run on two cores. The largest
-single tasks are the instrumented builds of the cache benches and of the two
-top-level builds, the 176 instrumented top-level runs, and the rebuild of
-the cache bench for each of its seven mutants (about 210 to 290
+From the CPU time of the run before, the whole run needs at least 112
+minutes on two cores, close to the 120-minute limit of CI (known issues),
+and the present tree adds the tests of the atlas move and the wrapped
+window. This is an estimate, not a run on two cores. The largest single
+tasks are the instrumented builds of the cache benches and of the two
+top-level builds, the instrumented top-level runs, and the rebuild of the
+cache bench for each of its seven mutants (about 230 to 300
 CPU-seconds each). `make perf` and `make model` are not part of CI. `make
 model` runs three message-model runs that must pass (the longest 246 s on
 a loaded machine), seven with one part of the priority
