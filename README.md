@@ -124,7 +124,7 @@ is the pass rate divided by passes per step.
 | Status write of a stalled job after the latest of its events (interface specification, section 3.3.1) | at most 256 cycles | 6 cycles with the completing COMMIT before the lookup and 21 with it after, full build; 21 on the stripped and layout builds | `make test`, tests `stall_held_commit`, `stall_ahead`, `stall_free_slot` |
 | Rays within 2 LSB of the NumPy float64 model | at least 99% | 99.73% of 4,096 rays in the full build and 99.71% in the stripped build (`mixed.scene` and `mixed_blend.scene`, every shape kind, rotated and scaled instances, blend on and off, 11 and 12 misses printed by the test); 99.75% of 800 rays (`visibility.scene`) | `make test`, test `scene` seeds 6, 7 and 4 |
 | Results equal to the bit-exact models | every ray | every ray of every baked scene and every top-level test | `make test` |
-| Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 98.7% of all branches, every cover group bin, cover property and `stress` counter of the test plan but one reached (known issues), 14 points of constant functions excluded | `make coverage` |
+| Line and branch coverage per unit, merged over the unit and top-level suites on both builds | at least 90% | 94.3% (chf_regs branches) to 100%, 99.3% of all lines and 99.0% of all branches, every cover group bin, cover property and `stress` counter of the test plan but one reached (known issues), 14 points of constant functions excluded | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
 | Formal proofs of the formal build | every proof passes | 12 of 12 pass, eleven unbounded (k-induction, and abc pdr for `fold`) and one by BMC to 64 cycles, and each has a cover job that reaches every cover | `make formal` |
 | Worst setup slack per unit, full build, 2.5 ns, ASAP7 slow corner, after synthesis with the hierarchy kept, default memory limit | not negative | chf_bcache -695.2 ps (missed, known issues, from `finish_o` of chf_cone through the write-back input and the priority turn into the wait counts of chf_bcache_waiters), every other unit positive: chf_rayq +493.2, chf_xform +870.3, chf_regs +924.3, chf_cone +976.7, chf_fold +1,014.9, chf_trilin +1,041.3, chf_box +1,116.1, chf_result +1,200.2, chf_mem +1,333.6, chf_top +1,457.9, chf_epoch +1,712.6 | `make synth` |
